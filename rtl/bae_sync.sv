@@ -1,0 +1,27 @@
+// Two-flop synchronizer
+module bae_sync #(
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o
+);
+
+  logic [WIDTH-1:0] stage1_q;
+  logic [WIDTH-1:0] stage2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_q <= RESET_VALUE;
+      stage2_q <= RESET_VALUE;
+    end else begin
+      stage1_q <= d_i;
+      stage2_q <= stage1_q;
+    end
+  end
+
+  assign q_o = stage2_q;
+
+endmodule
