@@ -106,6 +106,8 @@ package bae_pkg;
     LANE_LOCKED = 2'b10
   } bae_lane_state_e;
 
+  // Lane state as it will be in the next cycle, so the sequencer can register
+  // its decisions: locked, and the word index the aligned register will hold
   typedef struct packed {
     logic locked;
     logic [PHASE_W-1:0] word;
