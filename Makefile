@@ -1,0 +1,48 @@
+# Baelo-AE build, lint and test entry points
+SHELL := /bin/bash
+BUILDS := large small
+BUILD_DIR := build
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang elab test unit ci clean
+
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on each build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall --top-module bae_top -f rtl/bae_$$b.f \
+	    -f rtl/lint_waivers.vlt || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  $(SLANG) -q -f rtl/bae_$$b.f --top bae_top -Weverything \
+	    -Wno-unused-but-set-net -Wno-unused -Wno-implicit-port-type-mismatch || exit 1; \
+	done
+
+# Elaboration checks in Yosys
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  BAE_BUILD=$$b $(YOSYS) -q -c syn/elab.tcl || exit 1; \
+	done
+
+include $(wildcard dv/unit/*/unit.mk)
+-include dv/tests.mk
+-include syn/synth.mk
+
+UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
+
+unit: $(UNIT_TARGETS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,105 @@
+=============
+Design review
+=============
+
+The architecture was reviewed twice before the RTL was written, by reviewers who had only the
+requirements and the plan. Each finding below is a case that failed on the plan, the change made to
+the plan, and the test or run that shows the design handles it. The rows marked R come from the
+first review and the rows marked S from the second. A row whose covering test does not pass yet is
+also listed under known issues in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two lanes a bit apart on either side of a raw-word boundary lock one cycle apart. The later
+       lane is never good, and if it is the reference the sequencer re-phases and loses the others.
+     - critical
+     - One-word deskew per lane (triplicated). Phase 0 follows the latest enabled, locked lane.
+       Deskews are set at acquisition and re-phase and adjusted after two frames one word off. A
+       lane more than one word off is misaligned and never moves the phase.
+     - Top-level cases ``lane_skew`` and ``lane_two_words_off`` (large build)
+   * - R2
+     - Header, counter and CRC at T+19 followed by three frame slots of delay gives T+43 or T+44,
+       and three rotating entries let frame F+3 overwrite F while F is still being sent.
+     - critical
+     - The framer's delay derives from one latency constant. Frames wait in a buffer and leave
+       through an output shift register, word 0 at phase 5.
+     - Latency measured on every frame by the link monitor and the model in every top-level case;
+       cases ``latency_offsets``, ``resync``, ``fast_reset``; latency assertion in the framer
+   * - R3
+     - Fast-command codes four bits apart can be rotations of IDLE. A line slipped by four bits
+       then reads RESET every word and never drops lock.
+     - major
+     - Codes fixed in the specification and comma-free with margin, checked by enumeration.
+     - Unit test ``unit-fcmd`` (every pair and offset, slips 1 to 7 during commands)
+   * - R4
+     - A Fast-mode Plus master changes SDA right after SCL falls. With equal filters the filtered
+       SDA can move while the filtered SCL is still high, which looks like STOP or repeated START.
+     - major
+     - START and STOP are taken from SDA delayed by 125 ns. Data bits use the undelayed SDA.
+     - Unit test ``unit-i2c`` (zero hold, skew of 1 to 3 cycles both ways, minimum START and STOP
+       timing)
+   * - R5
+     - Loading weights over I2C in every top-level test puts CI far past ten minutes.
+     - major
+     - Tests preload the banks through signal paths into all three copies. Real bus loads stay in
+       the I2C tests. Most top-level cases and the mutants run on the small build.
+     - Run time of ``make test`` reported in the README
+   * - R6
+     - A lane disabled because its link is dead flags every frame and runs its error counter.
+     - minor
+     - A disabled lane is zeroed silently. Flags and counters report enabled lanes only.
+     - Top-level case ``lane_disabled``
+   * - R7
+     - A re-phase that goes through ACQUIRE aligns only at cycle 23 in the worst case, missing the
+       16-cycle bound.
+     - minor
+     - The second consecutive miss loads phase 0 at that marker directly.
+     - Unit test ``unit-sequencer`` (recovery from every state, first marker at cycle 7)
+   * - R8
+     - A flip in a segment is cleared by an I2C write to another item of the segment before the
+       scrubber comes, so the upset counter misses it.
+     - minor
+     - The counter advances whenever a segment is clocked while it has a mismatch.
+     - Unit test ``unit-store`` (flip cleared by a write is counted)
+   * - S1
+     - With START and STOP taken from delayed SDA, a legal data change 60 ns before SCL rises
+       reaches the delayed SDA while SCL is high and reads as START or STOP.
+     - major
+     - START and STOP count only if SCL was high at the undelayed SDA edge and is still high at
+       the delayed edge.
+     - Unit test ``unit-i2c`` (data change 60 ns before SCL rises)
+   * - S2
+     - Steady channel data such as ``0xA28`` in every channel makes every header read ``1010`` at
+       one offset and ``0101`` one bit away, so a lane locks falsely or hunts forever.
+     - major
+     - Exactly one frame start in any eight consecutive headers, in HUNT and, over four frames,
+       in LOCKED.
+     - Unit test ``unit-capture`` (steady data), top-level case ``steady_data``
+   * - S3
+     - When the latest lane drops out, the remaining lanes stay at deskew 1 and the latency becomes
+       41 cycles with no rule acting.
+     - major
+     - The marker follows the latest remaining lane, so the remaining lanes make two misses and
+       re-phase one cycle earlier with their deskews cleared.
+     - Unit test ``unit-sequencer``, top-level case ``latest_lane_drops``
+   * - S4
+     - The voter of the triplicated reset synchronizer, if restructured by synthesis, can pulse
+       low on a single upset and clear the whole block through the asynchronous resets.
+     - major
+     - The voter is built from fixed cells as the consensus form ab + bc + ca, kept through
+       synthesis.
+     - ``bae_vote_cell`` instantiates the cells; ``make synth`` keeps them
+   * - S5
+     - One clock gate per segment clocks all three copies, so an upset in its latch during a write
+       loses the write in every copy with no mismatch to see.
+     - major
+     - Each copy of each segment has its own clock gate.
+     - Unit test ``unit-store`` (a copy's gate enable forced low during a write)
