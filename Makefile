@@ -19,14 +19,13 @@ lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall --top-module bae_top -f rtl/bae_$$b.f \
-	    -f rtl/lint_waivers.vlt || exit 1; \
+	    rtl/lint_waivers.vlt || exit 1; \
 	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "lint slang $$b"; \
-	  $(SLANG) -q -f rtl/bae_$$b.f --top bae_top -Weverything \
-	    -Wno-unused-but-set-net -Wno-unused -Wno-implicit-port-type-mismatch || exit 1; \
+	  $(SLANG) -q -f rtl/bae_$$b.f --top bae_top -Wextra -Werror || exit 1; \
 	done
 
 # Elaboration checks in Yosys

@@ -247,13 +247,14 @@ package bae_pkg;
   endfunction
 
   function automatic bae_item_kind_e item_kind(input bae_item_addr_t item);
-    if (item < ITEM_CONV_BASE) return ITEM_KIND_CALIB;
-    if (item < ITEM_CONV_SHIFT) return ITEM_KIND_WEIGHT;
-    if (item < ITEMS) return ITEM_KIND_SHIFT;
+    if (item < ITEM_ADDR_W'(ITEM_CONV_BASE)) return ITEM_KIND_CALIB;
+    if (item < ITEM_ADDR_W'(ITEM_CONV_SHIFT)) return ITEM_KIND_WEIGHT;
+    if (item < ITEM_ADDR_W'(ITEMS)) return ITEM_KIND_SHIFT;
     return ITEM_KIND_NONE;
   endfunction
 
   // Item value as stored, upper bits cleared for narrow items
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bae_item_t item_mask(input bae_item_addr_t item, input logic [7:0] data);
     case (item_kind(item))
       ITEM_KIND_CALIB: return bae_item_t'(data[CALIB_W-1:0]);
@@ -262,6 +263,7 @@ package bae_pkg;
       default: return '0;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte read back for an item, weights sign-extended
   function automatic logic [7:0] item_readback(input bae_item_addr_t item, input bae_item_t value);
@@ -271,7 +273,9 @@ package bae_pkg;
   endfunction
 
   // Record of the frame a stage works on, for a stage that takes 8 cycles
-  // starting START cycles after the frame's phase 0
+  // starting START cycles after the frame's phase 0. Both helpers take the
+  // whole sequencer state and use only part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bae_record_t stage_record(input bae_seq_t seq, input int unsigned start);
     int unsigned step;
     step = (int'(seq.phase) - int'(start % WORDS_PER_FRAME) + WORDS_PER_FRAME) % WORDS_PER_FRAME;
@@ -282,5 +286,6 @@ package bae_pkg;
   function automatic logic [PHASE_W-1:0] stage_step(input bae_seq_t seq, input int unsigned start);
     return PHASE_W'((int'(seq.phase) - int'(start % WORDS_PER_FRAME) + WORDS_PER_FRAME) % WORDS_PER_FRAME);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
