@@ -164,7 +164,8 @@ offset *o* from 0 to 31, the aligned word is bits 31 + *o* down to *o* of the 64
 {previous raw word, current raw word}. The aligned word is registered, so a raw word at the port
 in cycle *T* is in the input register in cycle *T* + 1 and contributes to the aligned word in cycle
 *T* + 2. The aligned word always ends in the newest raw word, which keeps the latency the same at
-every offset. The offset is 0 after reset.
+every offset. The offset is 0 after reset, and the first header checked is that of the first aligned
+word built from an accepted raw word (cycle *R* + 4 after ``rst_ni``, *c* + 22 after a fast RESET).
 
 A lane is in one of two states.
 
@@ -183,8 +184,8 @@ LOCKED
    at word 0 and ``0101`` otherwise, and a header that differs is bad. The lane returns to HUNT,
    keeping its offset with the run at zero, after four consecutive bad headers or after four
    consecutive frames of its own word count (words 0 to 7) that each held at least one bad header.
-   Each return to HUNT is a loss of lock. It sets the lane-loss sticky flag and advances the
-   lane's loss counter.
+   Each return to HUNT of an enabled lane is a loss of lock. It sets the lane-loss sticky flag and
+   advances the lane's loss counter.
 
 The exactly-one-start rule is what keeps a lane from locking onto steady channel data. With every
 channel at ``0xA28``, the top four bits of each channel read ``1010`` at one offset and ``0101``
@@ -202,10 +203,11 @@ Phase and marker
 The block works on a fixed 8-cycle schedule. A 3-bit phase counts the cycles of the frame slot,
 and phase 0 of a frame is the cycle in which word 0 of the latest lane is in its aligned register.
 
-A lane takes part in the timing when it is enabled and locked. A *marker* occurs in cycle *t* when
-at least one such lane holds its word 0 in cycle *t* and no such lane holds its word 7 in cycle *t*.
-For lanes that are at most one word apart, the marker is therefore the frame start of the latest
-lane.
+A lane takes part in the timing in cycle *t* when it is locked in cycle *t* and its enable bit was 1
+in cycle *t* - 1. The sequencer decides one cycle ahead, so a new ``LANE_ENABLE`` value reaches the
+timing one cycle after it can be read back. A *marker* occurs in cycle *t* when at least one such
+lane holds its word 0 in cycle *t* and no such lane holds its word 7 in cycle *t*. For lanes that are
+at most one word apart, the marker is therefore the frame start of the latest lane.
 
 The sequencer is in ACQUIRE or RUN.
 
@@ -235,9 +237,9 @@ Two lanes a few bits apart can fall on either side of a raw-word boundary, so th
 arrive one cycle apart. Each lane can delay its aligned words by one more cycle, its deskew of 0
 or 1. A lane with deskew 1 presents the aligned word of the previous cycle.
 
-At the marker that enters RUN and at a re-phase, every enabled, locked lane that holds word 1 in
-that cycle gets deskew 1, and every other lane gets deskew 0, effective in that cycle. In RUN, at
-each phase 0, a lane that holds word 1 with deskew 0 (one word early), or word 0 with deskew 1
+At the marker that enters RUN and at a re-phase, every lane that takes part in the timing and holds
+word 1 in that cycle gets deskew 1, and every other lane gets deskew 0, effective in that cycle. In
+RUN, at each phase 0, a locked lane, enabled or not, that holds word 1 with deskew 0 (one word early), or word 0 with deskew 1
 (one word late), is off. A lane that is off at two consecutive phase 0s changes its deskew, and the
 new deskew takes effect at the second of those phase 0s. A lane further away than one word is
 misaligned. It is never good and never moves the phase.
@@ -489,7 +491,7 @@ The target supports standard mode, Fast mode and Fast-mode Plus, with 7-bit addr
 ``i2c_address_i``. It never stretches the clock and does not answer the general call.
 
 SCL and SDA pass through a two-flop synchronizer and a glitch filter that takes a new level only
-after four consecutive equal samples. A pin level that changes in cycle *x* and then holds appears
+after four consecutive equal samples. Both reset to the idle level 1. A pin level that changes in cycle *x* and then holds appears
 at the filter output in cycle *x* + 6. Pulses shorter than 4 cycles (62.5 ns) are suppressed.
 
 Data bits are sampled from the filtered SDA at the rising edge of the filtered SCL. START and STOP

@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Writes the scenario file of one top-level case for one build."""
+
+import argparse
+import importlib.util
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import bae_model  # noqa: E402
+
+FRAME_STREAM_BITS = bae_model.WORDS_PER_FRAME * 32
+FIRST_WORD_CYCLE = 2
+MAX_DELAY = 95
+FCMD_NAMES = ("RESET", "RESYNC", "FRAME_ZERO", "IDLE")
+
+# Fast-mode Plus at 64 MHz: SCL low, SCL high, data delay after SCL falls, SCL/SDA skew
+FAST_PLUS_TIMING = (32, 17, 0, 0)
+
+
+class Case:
+    def __init__(self, build_name, seed, name="case"):
+        self.name = name
+        self.build = bae_model.Build(build_name)
+        self.seed = seed
+        self.random = np.random.default_rng([seed, list(bae_model.SHAPES).index(build_name)])
+        self.frames = []
+        self.delays = [0] * self.build.lanes
+        self.enables = [1] * self.build.lanes
+        self.items = {}
+        self.events = []
+        self.fcmd_phase = 0
+        self.i2c_timing = FAST_PLUS_TIMING
+        self.cycles = None
+        self.i2c_free = 0
+        self.fcmd_free = 0
+
+    # Frames
+
+    def uniform_frames(self, count):
+        return [self.random.integers(0, 4096, self.build.channels) for _ in range(count)]
+
+    def shower_frames(self, count):
+        """Mostly zero frames with a few clustered deposits and some noise hits."""
+        build = self.build
+        rows, columns = np.mgrid[0:build.map_height, 0:build.map_width]
+        frames = []
+        for _ in range(count):
+            energy = np.zeros((build.map_height, build.map_width))
+            for _ in range(self.random.choice([0, 1, 1, 2, 3])):
+                center_x = self.random.uniform(0, build.map_width - 1)
+                center_y = self.random.uniform(0, build.map_height - 1)
+                width = self.random.uniform(0.5, 1.2)
+                peak = self.random.uniform(200, 4095)
+                energy += peak * np.exp(-((columns - center_x) ** 2 + (rows - center_y) ** 2) / (2 * width * width))
+            noise = self.random.random(energy.shape) < 0.04
+            energy[noise] += self.random.integers(1, 40, int(noise.sum()))
+            energy[energy < 12] = 0
+            frames.append(np.minimum(4095, np.rint(energy)).astype(np.int64).reshape(-1))
+        return frames
+
+    def constant_frames(self, count, value):
+        return [np.full(self.build.channels, value, dtype=np.int64) for _ in range(count)]
+
+    def add_frames(self, frames):
+        self.frames.extend(frames)
+
+    def extend_frames(self, make_frames, cycle):
+        """Adds frames from make_frames(count) until the lanes carry traffic up to cycle."""
+        needed = -(-(cycle - FIRST_WORD_CYCLE) // bae_model.WORDS_PER_FRAME) + 1
+        if needed > len(self.frames):
+            self.add_frames(make_frames(needed - len(self.frames)))
+
+    # Weight banks
+
+    def set_item(self, bank, item, value):
+        self.items[(bank, item)] = int(value) & ((1 << self.build.item_bits(item)) - 1)
+
+    def set_bank(self, bank, calib, conv, dense, conv_shift, dense_shift):
+        build = self.build
+        for channel, value in enumerate(np.asarray(calib).reshape(-1)):
+            self.set_item(bank, channel, value)
+        for index, value in enumerate(np.asarray(conv).reshape(-1)):
+            self.set_item(bank, build.conv_base + index, value)
+        for index, value in enumerate(np.asarray(dense).reshape(-1)):
+            self.set_item(bank, build.dense_base + index, value)
+        self.set_item(bank, build.conv_shift_item, conv_shift)
+        self.set_item(bank, build.dense_shift_item, dense_shift)
+
+    @staticmethod
+    def fitting_shift(values, target):
+        """Smallest shift that brings the 90th percentile of values down to target."""
+        values = np.asarray(values)
+        values = values[values > 0]
+        if values.size == 0:
+            return 0
+        level = np.percentile(values, 90)
+        for shift in range(32):
+            if bae_model.round_shift(int(level), shift) <= target:
+                return shift
+        return 31
+
+    def random_bank(self, bank, calib_range=(2, 6), frames=None):
+        """Random weights with shifts that keep most outputs inside their range."""
+        build = self.build
+        frames = self.frames if frames is None else frames
+        calib = self.random.integers(calib_range[0], calib_range[1] + 1, build.channels)
+        conv = self.random.integers(-32, 32, (build.filters, bae_model.TAPS))
+        dense = self.random.integers(-32, 32, (build.latents, build.conv_outputs))
+        samples = frames[:64] if frames else self.uniform_frames(16)
+        conv_sums = [bae_model.convolve(build, bae_model.calibrate(frame, calib), conv) for frame in samples]
+        conv_shift = self.fitting_shift(np.concatenate(conv_sums), 200)
+        dense_sums = [bae_model.dense_layer(bae_model.requantize_conv(sums, conv_shift), dense) for sums in conv_sums]
+        dense_shift = self.fitting_shift(np.abs(np.concatenate(dense_sums)), 90)
+        self.set_bank(bank, calib, conv, dense, conv_shift, dense_shift)
+
+    def extreme_bank(self, bank, conv_shift, dense_shift):
+        """Weights only at the ends of their range, no calibration shift."""
+        build = self.build
+        conv = self.random.choice([-32, 31], (build.filters, bae_model.TAPS))
+        dense = self.random.choice([-32, 31], (build.latents, build.conv_outputs))
+        self.set_bank(bank, np.zeros(build.channels, dtype=np.int64), conv, dense, conv_shift, dense_shift)
+
+    # Timing estimates
+
+    def frame_cycle(self, index, lane=0):
+        """Cycle in which word 0 of frame index starts at lane's port."""
+        return (FRAME_STREAM_BITS * index + self.delays[lane]) // 32 + FIRST_WORD_CYCLE
+
+    def traffic_end(self):
+        """Cycle by which the last frame has left the output."""
+        return self.frame_cycle(len(self.frames)) + max(self.delays) // 32 + bae_model.OUTPUT_START + 16
+
+    def i2c_bytes_cycles(self, count):
+        """Rough length of a transfer of count bytes, with START and STOP."""
+        low, high = self.i2c_timing[:2]
+        return (9 * count + 4) * (low + high)
+
+    # Events
+
+    def event(self, cycle, kind, *fields):
+        if cycle < 0:
+            raise ValueError(f"{kind} event before cycle 0")
+        self.events.append((int(cycle), kind, [str(field) for field in fields]))
+
+    def i2c_write(self, cycle, register, *data):
+        """Queues a register write; returns the cycle by which the master is free again."""
+        self.event(cycle, "i2c_write", f"0x{register:04x}", *(f"{value:02x}" for value in data))
+        return self.i2c_queue(cycle, 3 + len(data))
+
+    def i2c_read(self, cycle, register, count=1):
+        self.event(cycle, "i2c_read", f"0x{register:04x}", count)
+        return self.i2c_queue(cycle, 4 + count)
+
+    def lane_enable(self, cycle, mask):
+        self.event(cycle, "lane_enable", f"0x{mask:x}")
+        return self.i2c_queue(cycle, 4)
+
+    def i2c_queue(self, cycle, count):
+        self.i2c_free = max(cycle, self.i2c_free) + self.i2c_bytes_cycles(count)
+        return self.i2c_free
+
+    def fcmd(self, cycle, name):
+        """Queues a fast command (a name or any code); returns the cycle of its last bit on the line."""
+        if isinstance(name, int):
+            name = f"0x{name:02x}"
+        elif name not in FCMD_NAMES:
+            raise ValueError(f"unknown fast command {name}")
+        self.event(cycle, "fcmd", name)
+        start = max(cycle, self.fcmd_free)
+        start += (self.fcmd_phase - start) % 8
+        self.fcmd_free = start + 8
+        return start + 7
+
+    def lane_delay(self, cycle, lane, bits):
+        if not 0 <= bits <= MAX_DELAY:
+            raise ValueError(f"lane delay {bits} out of range")
+        self.event(cycle, "lane_delay", lane, bits)
+
+    def reset(self, cycle, length):
+        self.event(cycle, "reset", length)
+
+    def flip(self, cycle, bank, item, copy, bit):
+        self.event(cycle, "flip", bank, item, copy, bit)
+
+    # Output
+
+    def render(self):
+        build = self.build
+        cycles = self.cycles
+        if cycles is None:
+            last_event = max([cycle for cycle, _, _ in self.events] + [self.i2c_free, self.fcmd_free])
+            cycles = max(self.traffic_end(), last_event + 200)
+        lines = [f"# {self.name}, {build.name} build, seed {self.seed}",
+                 f"build {build.name}",
+                 f"cycles {cycles}",
+                 f"fcmd_phase {self.fcmd_phase}",
+                 "i2c_timing " + " ".join(str(value) for value in self.i2c_timing)]
+        for lane in range(build.lanes):
+            lines.append(f"lane {lane} {self.delays[lane]} {self.enables[lane]}")
+        for (bank, item), value in sorted(self.items.items()):
+            if value:
+                lines.append(f"preload {bank} {item} 0x{value:x}")
+        for frame in self.frames:
+            lines.append("frame " + " ".join(f"{int(value):03x}" for value in frame))
+        for cycle, kind, fields in sorted(self.events, key=lambda entry: entry[0]):
+            lines.append(" ".join(["event", str(cycle), kind] + fields))
+        return "\n".join(lines) + "\n"
+
+
+def load_case(path):
+    path = Path(path)
+    spec = importlib.util.spec_from_file_location(f"case_{path.stem}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def builds_of(module):
+    return tuple(getattr(module, "BUILDS", ("large", "small")))
+
+
+def main(arguments=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case description (dv/tests/cases/NAME.py)")
+    parser.add_argument("build", nargs="?", choices=list(bae_model.SHAPES))
+    parser.add_argument("output", nargs="?", help="scenario file to write")
+    parser.add_argument("--builds", action="store_true", help="print the builds the case runs in")
+    options = parser.parse_args(arguments)
+
+    module = load_case(options.case)
+    if options.builds:
+        print(" ".join(builds_of(module)))
+        return 0
+    if options.build is None or options.output is None:
+        parser.error("a build and an output file are required")
+    if options.build not in builds_of(module):
+        print(f"scenario: {options.case} does not run in the {options.build} build")
+        return 1
+
+    case = Case(options.build, module.SEED, Path(options.case).stem)
+    module.build(case)
+    output = Path(options.output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text(case.render())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,175 @@
+"""Quick checks of the model's arithmetic, CRC, lane alignment and decoders."""
+
+import sys
+import unittest
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import bae_model as model  # noqa: E402
+
+
+class ArithmeticTest(unittest.TestCase):
+    def test_calibration_floors_and_saturates(self):
+        activations = model.calibrate([0xFFF, 0x123, 0x123, 7], [0, 2, 7, 1])
+        self.assertEqual(list(activations), [255, 0x48, 2, 3])
+
+    def test_round_half_up(self):
+        self.assertEqual(int(model.round_shift(5, 1)), 3)
+        self.assertEqual(int(model.round_shift(-5, 1)), -2)
+        self.assertEqual(int(model.round_shift(-6, 2)), -1)
+        self.assertEqual(int(model.round_shift(7, 0)), 7)
+        self.assertEqual(int(model.round_shift(1 << 30, 31)), 1)
+        self.assertEqual(int(model.round_shift((1 << 30) - 1, 31)), 0)
+
+    def test_requantization(self):
+        self.assertEqual(list(model.requantize_conv([-7, 1000, 1023, 1021], 2)), [0, 250, 255, 255])
+        self.assertEqual(list(model.requantize_latent([-300, 1000, -3, 254, 255], [0, 0, 1, 1, 1][0])),
+                         [-128, 127, -3, 127, 127])
+        self.assertEqual(list(model.requantize_latent([-3, 254, 255, -257], 1)), [-1, 127, 127, -128])
+
+    def test_convolution_padding(self):
+        build = model.Build("small")
+        weights = np.zeros((build.filters, 9), dtype=np.int64)
+        weights[0] = 1
+        weights[1, 8] = 1
+        weights[2, 0] = -2
+        activations = np.arange(build.channels)
+        result = model.convolve(build, np.ones(build.channels), weights)
+        self.assertEqual(list(result[0:4]), [4, 6, 6, 9])
+
+        # Tap (2, 2) of position (oy, ox) reads channel (2 oy + 1) * 4 + 2 ox + 1
+        result = model.convolve(build, activations, weights)
+        self.assertEqual(list(result[4:8]), [5, 7, 13, 15])
+
+        # Tap (0, 0) reads the padding except at position (1, 1)
+        self.assertEqual(list(result[8:12]), [0, 0, 0, -2 * 5])
+
+    def test_large_conv_order_is_filter_major(self):
+        build = model.Build("large")
+        weights = np.zeros((build.filters, 9), dtype=np.int64)
+        weights[3, 4] = 1
+        activations = np.arange(build.channels)
+        result = model.convolve(build, activations, weights)
+        centre = [2 * oy * 8 + 2 * ox for oy in range(3) for ox in range(4)]
+        self.assertEqual(list(result[3 * 12:4 * 12]), centre)
+        self.assertEqual(int(np.abs(result).sum()), sum(centre))
+
+    def test_dense_layer(self):
+        weights = np.array([[1, -2, 3], [-32, 31, 0]])
+        self.assertEqual(list(model.dense_layer([10, 20, 30], weights)), [60, 300])
+
+
+class FrameTest(unittest.TestCase):
+    def test_crc(self):
+        self.assertEqual(model.crc8(model.number_bits(0x01, 8)), 0x07)
+        self.assertEqual(model.crc8(model.number_bits(0x0100, 16)), 0x15)
+        self.assertEqual(model.crc8([0] * 96), 0x00)
+        check = [bit for byte in b"123456789" for bit in model.number_bits(byte, 8)]
+        self.assertEqual(model.crc8(check), 0xF4)
+
+    def test_frame_layout(self):
+        build = model.Build("small")
+        latents = [1, -1, 0, 0, 0, 0, 0, -128]
+        bits = model.frame_string(build, 1, 1, 0x0102, latents)
+        self.assertEqual(len(bits), 96)
+        payload = [0xAC, 0x01, 0x02, 0x01, 0xFF, 0, 0, 0, 0, 0, 0x80]
+        expected = [bit for byte in payload for bit in model.number_bits(byte, 8)]
+        self.assertEqual(bits[:88], expected)
+        words = model.frame_words(build, bits)
+        self.assertEqual(words[0], 0xAC0)
+        self.assertEqual(words[1], 0x102)
+        self.assertEqual(words[2], 0x01F)
+        self.assertEqual(build.idle_word, 0x500)
+
+
+class LaneTest(unittest.TestCase):
+    @staticmethod
+    def stream(channel_value, frames):
+        words = []
+        for _ in range(frames):
+            for index in range(model.WORDS_PER_FRAME):
+                header = model.START_HEADER if index == 0 else model.NEXT_HEADER
+                words.append((header << 28) | (channel_value << 12) | channel_value)
+        return words
+
+    @staticmethod
+    def raw_words(words, delay):
+        bits = [0] * delay + [bit for word in words for bit in model.number_bits(word, 32)]
+        return [int("".join(str(bit) for bit in bits[32 * m:32 * m + 32]).ljust(32, "0"), 2)
+                for m in range(len(bits) // 32)]
+
+    def lock(self, channel_value, delay):
+        """Feeds a clean stream; returns the lane and the raw words after its lock."""
+        lane = model.Lane()
+        raw = self.raw_words(self.stream(channel_value, 40), delay)
+        for cycle, word in enumerate(raw):
+            if lane.advance(word) == "lock":
+                return lane, raw[cycle + 1:]
+        self.fail("lane never locked")
+
+    def follows_the_stream(self, lane, raw):
+        for word in raw[:24]:
+            self.assertTrue(lane.locked)
+            expected = model.START_HEADER if lane.word == 0 else model.NEXT_HEADER
+            self.assertEqual(lane.aligned >> 28, expected)
+            lane.advance(word)
+
+    def test_locks_at_the_true_offset(self):
+        for delay in (0, 1, 13, 31):
+            lane, raw = self.lock(0x3C5, delay)
+            self.assertEqual(lane.offset, (32 - delay) % 32)
+            self.follows_the_stream(lane, raw)
+
+    def test_hunt_starts_with_the_first_accepted_word(self):
+        lane = model.Lane()
+        raw = self.raw_words(self.stream(0x3C5, 4), 0)
+        events = [lane.advance(word) for word in raw]
+        self.assertEqual(events.index("lock"), 2 + model.LOCK_HEADERS - 1)
+        self.assertEqual(lane.offset, 0)
+
+    def test_steady_data_never_fools_the_hunt(self):
+        lane, raw = self.lock(0xA28, 5)
+        self.assertEqual(lane.offset, 27)
+        self.follows_the_stream(lane, raw)
+
+        # Hunt started anywhere inside the stream, as after a fast RESET
+        raw = self.raw_words(self.stream(0xA28, 40), 5)
+        for start in range(1, 17):
+            lane = model.Lane()
+            for index, word in enumerate(raw[start:]):
+                if lane.advance(word) == "lock":
+                    break
+            self.assertEqual(lane.offset, 27)
+            self.follows_the_stream(lane, raw[start + index + 1:])
+
+
+class DecoderTest(unittest.TestCase):
+    def test_fast_command_lock_and_decode(self):
+        decoder = model.FastCommandDecoder()
+        results = []
+        codes = [model.FCMD_IDLE] * 5 + [model.FCMD_RESYNC, 0x00]
+        for cycle, bit in enumerate(bit for code in codes for bit in model.number_bits(code, 8)):
+            result = decoder.advance(cycle, bit)
+            if result:
+                results.append((cycle, result))
+        self.assertEqual(results, [(31, "lock"), (47, "RESYNC"), (55, "invalid")])
+
+    def test_i2c_filter_delay(self):
+        target = model.I2cTarget(None)
+        levels = []
+        for cycle in range(12):
+            levels.append(target.scl[-1])
+            target.advance(cycle, 0 if cycle >= 2 else 1, 1, 0x2A)
+        self.assertEqual(levels.index(0), 2 + 6)
+
+    def test_i2c_glitch_is_filtered(self):
+        target = model.I2cTarget(None)
+        for cycle in range(16):
+            target.advance(cycle, 0 if cycle in (3, 4, 5) else 1, 1, 0x2A)
+            self.assertEqual(target.scl[-1], 1)
+
+
+if __name__ == "__main__":
+    unittest.main()
