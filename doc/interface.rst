@@ -519,6 +519,13 @@ edge that starts its first bit, and the side effects of the read (the counter sn
 then. A written data byte commits in the cycle of the filtered SCL falling edge after its eighth
 bit, and the acknowledge decision is made in that same cycle.
 
+A few further rules fix the behaviour at the edges. The register address's high byte takes
+effect as soon as it is received. The address increments after every data byte, a refused one
+included. After a NACK, of a refused write or of another target's address, the target ignores the
+bus until the next START or STOP. Window addresses at or above ITEMS are acknowledged and ignored,
+even while the bank is in use. If SDA is low while SCL is high when the reset ends, the target takes
+it as a START.
+
 Register map
 ------------
 
@@ -642,7 +649,9 @@ Counters
 --------
 
 Every counter saturates at its maximum and never wraps. A clear and an increment in the same cycle
-leave the counter at 0. The upset counter advances by one in every cycle in which any voted state
+leave the counter at 0. ``CONTROL.CLEAR_COUNTERS`` also clears the high-byte snapshots. While a
+fast RESET holds the frame path, the cleared counters, their snapshots and the sticky flags stay at
+0, and a refused write in that time leaves no flag. The upset counter advances by one in every cycle in which any voted state
 was corrected: a self-correcting register whose copies disagreed, or a weight segment rewritten
 while one of its copies disagreed, by the scrubber or by a write. A flip in a self-correcting
 register is therefore counted in the cycle after the flip, and a flip in a weight copy when its
