@@ -12,6 +12,9 @@ YOSYS ?= yosys
 
 all: lint elab test
 
+# Self-checking unit and top-level tests
+test: unit test-top
+
 # Lint: Verilator -Wall and slang on each build
 lint: lint-verilator lint-slang
 
@@ -38,10 +41,25 @@ elab:
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 -include syn/synth.mk
+-include formal/formal.mk
+include dv/mutants/mutants.mk
 
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 
 unit: $(UNIT_TARGETS)
+
+# Everything CI runs; each step reports, and the run fails if any step fails
+CI_STEPS ?= lint elab unit test-top mutants
+
+ci:
+	@passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  echo "=== $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "=== $$step FAILED"; fi; \
+	done; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -226,8 +226,10 @@ Every frame slot that starts at phase 0 in RUN is a frame, whatever the state of
 whose lanes are all bad is sent with zero channels and the lane-error flag set.
 
 With markers every 8 cycles, the sequencer reaches RUN at the correct phase within 16 cycles from
-any state. The worst case is RUN at a wrong phase with the first marker in cycle 7 and the second,
-which re-phases, in cycle 15. An upset never creates a marker, because the marker comes from the
+any state. Counting from cycle 0, the first cycle after the arbitrary state, the worst case is RUN
+at a wrong phase with the first marker in cycle 7 and the second, which re-phases, in cycle 15. An
+illegal encoding of any sequencer register reads as ACQUIRE with no valid frame in the cycle it
+appears, and the sequencer is in ACQUIRE, or in RUN at a marker, in the next cycle. An upset never creates a marker, because the marker comes from the
 locked lanes' word counts, which are triplicated, and not from the data.
 
 Deskew
@@ -336,8 +338,10 @@ Writing 1 to ``CONTROL.SWAP`` sets swap pending at the end of the write's commit
 phase 0 after that cycle, the active bank changes and swap pending clears. The frame that starts at
 that phase 0 is the first to use the new bank in every stage, so a frame never mixes banks. The
 phase counts in ACQUIRE as well, so a swap also completes while no frame is captured. A swap
-request while one is pending has no further effect. While the frame path is held in reset by a fast
-RESET, no swap takes place and a pending swap waits.
+request while one is pending has no further effect, except that a request committed in the cycle of
+a swap starts a new pending swap. While the frame path is held in reset by a fast RESET, no swap
+takes place and a pending swap waits. The first cycle after a fast RESET has phase 0, so a pending
+swap completes then.
 
 Bank in use and refused writes
 ------------------------------
@@ -473,7 +477,7 @@ Let *c* be the cycle in which the last bit of a command word is at ``fcmd_i``.
        fast-command decoder and the I2C target are kept. A RESET during this time restarts it.
    * - RESYNC
      - In cycle *c* + 4 the sequencer is in ACQUIRE and frames in flight are dropped as described
-       above. A marker in cycle *c* + 4 is ignored. The first marker after *c* + 4 starts RUN, and
+       above. A marker in cycle *c* + 4 is ignored, and the phase simply advances in that cycle. The first marker after *c* + 4 starts RUN, and
        its frame carries counter 0. Lane alignment and deskews are kept until that marker.
    * - FRAME_ZERO
      - The first frame whose phase 0 is in cycle *c* + 4 or later carries counter 0. No frame is
@@ -679,7 +683,7 @@ Meeting requests
    * - Sticky set and write-1-to-clear
      - The flag stays set.
    * - Swap request while a swap is pending
-     - One swap.
+     - One swap. A request in the cycle of the swap itself is a new request.
    * - RESET and RESYNC or FRAME_ZERO
      - RESET wins. The other command has no effect.
    * - RESET while the frame path is already held by RESET

@@ -1,0 +1,248 @@
+`include "bae_assert.svh"
+
+// Output framer. Once a frame's latents are ready we build header, frame
+// counter, latents and CRC-8 in one cycle and park the result in one of three
+// buffer entries, written in turn. The entry due next is always the oldest
+// one, and it is loaded into the output shift register when the frame's
+// record is still valid in the cycle before word 0 is due. A TMR word counter
+// then sends all eight words, so a started frame is never cut short.
+module bae_framer
+  import bae_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  bae_seq_t                     seq_i,
+    input  bae_latent_t    [LATENTS-1:0] latent_i,
+    input  logic                         frame_lane_error_i,
+    output bae_link_word_t               link_word_o,
+    output logic                         link_sof_o,
+    output logic                         link_valid_o,
+    output logic                         upset_o
+);
+
+  localparam int unsigned TMR_REGISTERS = 4;
+  localparam int unsigned COUNTER_W = 16;
+  localparam int unsigned CRC_W = 8;
+  localparam int unsigned BODY_BITS = FRAME_BITS - CRC_W;
+  localparam int unsigned LATENT_BITS = LATENT_W * LATENTS;
+  localparam int unsigned BUFFER_ENTRIES = 3;
+  localparam int unsigned POINTER_W = 2;
+  localparam logic [PHASE_W-1:0] LAST_WORD = PHASE_W'(WORDS_PER_FRAME - 1);
+
+  // Schedule, in cycles after the frame's phase 0
+  localparam int unsigned LANE_ERROR_CAPTURE = OPERAND_START + WORDS_PER_FRAME - 1;
+  localparam int unsigned ASSEMBLY = FRAME_READY - 1;
+  localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
+  localparam int unsigned SEND_DECISION = WORD0 - 1;
+
+  // Voted state
+  logic [POINTER_W-1:0] pointer_q;
+  logic sending_q;
+  logic [PHASE_W-1:0] word_q;
+  logic [COUNTER_W-1:0] counter_q;
+
+  // Next state
+  logic [POINTER_W-1:0] pointer_d;
+  logic sending_d;
+  logic [PHASE_W-1:0] word_d;
+  logic [COUNTER_W-1:0] counter_d;
+
+  // Assembly
+  logic lane_error_q;
+  logic lane_error_valid;
+  logic lane_error_capture;
+  bae_record_t assembly_record;
+  logic assembly_slot;
+  logic frame_write;
+  logic [COUNTER_W-1:0] counter_value;
+  bae_frame_header_t header;
+  logic [BODY_BITS-1:0] body;
+  logic [CRC_W-1:0] crc;
+  logic [FRAME_BITS-1:0] frame;
+
+  // Buffer and output
+  logic [BUFFER_ENTRIES-1:0][FRAME_BITS-1:0] entry;
+  logic send_valid;
+  logic send_slot;
+  logic start;
+  logic shift_enable;
+  logic shift_clock;
+  logic [FRAME_BITS-1:0] shift_q;
+  logic [FRAME_BITS-1:0] shift_d;
+
+  logic [TMR_REGISTERS-1:0] mismatch;
+
+  // Lane-error flag
+  // The flag is taken in the last cycle it is valid, because the next frame's
+  // flag replaces it eight cycles later, after this frame has been assembled.
+  assign lane_error_valid   = stage_record(seq_i, LANE_ERROR_CAPTURE).valid;
+  assign lane_error_capture = (stage_step(seq_i, LANE_ERROR_CAPTURE) == '0) && lane_error_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_error_q <= 1'b0;
+    end else if (lane_error_capture) begin
+      lane_error_q <= frame_lane_error_i;
+    end
+  end
+
+  // Frame assembly
+  always_comb begin
+    assembly_record = stage_record(seq_i, ASSEMBLY);
+    assembly_slot = (stage_step(seq_i, ASSEMBLY) == '0);
+    frame_write = assembly_slot && assembly_record.valid;
+
+    counter_value = assembly_record.frame_zero ? '0 : counter_q + 1'b1;
+    counter_d = frame_write ? counter_value : counter_q;
+
+    header = '{
+        sync: FRAME_SYNC,
+        bank: assembly_record.bank,
+        lane_error: lane_error_q,
+        reserved: '0
+    };
+    body = {header, counter_value, LATENT_BITS'(0)};
+    for (int l = 0; l < LATENTS; l++) begin
+      body[(LATENTS-1-l)*LATENT_W+:LATENT_W] = latent_i[l];
+    end
+
+    crc = '0;
+    for (int b = BODY_BITS - 1; b >= 0; b--) begin
+      crc = crc8_update(crc, body[b]);
+    end
+    frame = {body, crc};
+  end
+
+  // Buffer entries
+  // Every frame slot moves the pointer, written or not, so the entry that the
+  // pointer names at the send decision holds the frame written two slots
+  // earlier.
+  always_comb begin
+    pointer_d = pointer_q;
+    if (pointer_q >= POINTER_W'(BUFFER_ENTRIES)) begin
+      pointer_d = '0;
+    end else if (assembly_slot) begin
+      pointer_d = (pointer_q == POINTER_W'(BUFFER_ENTRIES - 1)) ? '0 : pointer_q + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < BUFFER_ENTRIES; i++) begin : g_entry
+    logic write_clock;
+    logic [FRAME_BITS-1:0] frame_q;
+
+    bae_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .enable_i(frame_write && (pointer_q == POINTER_W'(i))),
+        .gclk_o  (write_clock)
+    );
+
+    always_ff @(posedge write_clock) begin
+      frame_q <= frame;
+    end
+
+    assign entry[i] = frame_q;
+  end
+
+  // Send decision and word counter
+  always_comb begin
+    send_valid = stage_record(seq_i, SEND_DECISION).valid;
+    send_slot = (stage_step(seq_i, SEND_DECISION) == '0);
+    start = send_slot && send_valid && (!sending_q || word_q == LAST_WORD);
+
+    if (start) begin
+      sending_d = 1'b1;
+      word_d = '0;
+    end else if (sending_q && word_q != LAST_WORD) begin
+      sending_d = 1'b1;
+      word_d = word_q + 1'b1;
+    end else begin
+      sending_d = 1'b0;
+      word_d = '0;
+    end
+  end
+
+  // Output shift register
+  assign shift_enable = start || (sending_q && word_q != LAST_WORD);
+  assign shift_d = start ? entry[pointer_q] : shift_q << LINK_W;
+
+  bae_clock_gate u_shift_gate (
+      .clk_i   (clk_i),
+      .enable_i(shift_enable),
+      .gclk_o  (shift_clock)
+  );
+
+  always_ff @(posedge shift_clock) begin
+    shift_q <= shift_d;
+  end
+
+  // Control registers
+  bae_tmr_reg #(
+      .WIDTH(POINTER_W)
+  ) u_pointer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pointer_d),
+      .q_o       (pointer_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(1)
+  ) u_sending (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (sending_d),
+      .q_o       (sending_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(PHASE_W)
+  ) u_word (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (word_d),
+      .q_o       (word_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(COUNTER_W)
+  ) u_counter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (counter_d),
+      .q_o       (counter_q),
+      .mismatch_o(mismatch[3])
+  );
+
+  // Outputs
+  assign link_word_o = sending_q ? shift_q[FRAME_BITS-1-:LINK_W] : IDLE_WORD;
+  assign link_sof_o = sending_q && (word_q == '0);
+  assign link_valid_o = sending_q;
+  assign upset_o = |mismatch;
+
+  // Assertions
+  `BAE_ASSERT_INIT(a_link_words_fill_frame, LINK_W * WORDS_PER_FRAME == FRAME_BITS)
+  `BAE_ASSERT_INIT(a_word0_at_output_start, WORD0 == OUTPUT_START)
+  `BAE_ASSERT_INIT(a_latents_before_assembly, LATENT_READY == ASSEMBLY)
+  `BAE_ASSERT_INIT(a_buffer_depth,
+                   (SEND_DECISION - ASSEMBLY) / WORDS_PER_FRAME == BUFFER_ENTRIES - 1)
+  `BAE_ASSERT_INIT(a_flag_before_assembly,
+                   LANE_ERROR_CAPTURE < ASSEMBLY && ASSEMBLY - LANE_ERROR_CAPTURE < WORDS_PER_FRAME)
+  `BAE_ASSERT_INIT(a_send_record_kept, SEND_DECISION / WORDS_PER_FRAME < RECORDS)
+
+  `BAE_ASSERT(a_frame_completes, sending_q && word_q != LAST_WORD |=> sending_q, clk_i, rst_ni)
+  `BAE_ASSERT(a_words_in_order,
+              sending_q && word_q != LAST_WORD |=> word_q == $past(word_q) + 1'b1, clk_i, rst_ni)
+  `BAE_ASSERT(a_no_overlap, send_slot && send_valid |-> !sending_q || word_q == LAST_WORD, clk_i,
+              rst_ni)
+  `BAE_ASSERT(a_fixed_latency,
+              link_sof_o |-> seq_i.phase == PHASE_W'(WORD0 % WORDS_PER_FRAME) && $past(send_valid),
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_idle_between_frames, !link_valid_o |-> link_word_o == IDLE_WORD && !link_sof_o,
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_pointer_legal, pointer_q < POINTER_W'(BUFFER_ENTRIES), clk_i, rst_ni)
+  `BAE_ASSERT(a_outputs_known, !$isunknown({link_sof_o, link_valid_o}), clk_i, rst_ni)
+
+endmodule
