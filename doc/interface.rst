@@ -184,7 +184,8 @@ LOCKED
    at word 0 and ``0101`` otherwise, and a header that differs is bad. The lane returns to HUNT,
    keeping its offset with the run at zero, after four consecutive bad headers or after four
    consecutive frames of its own word count (words 0 to 7) that each held at least one bad header.
-   Each return to HUNT of an enabled lane is a loss of lock. It sets the lane-loss sticky flag and
+   The partial frame right after lock counts as a frame, and a frame ends at word 7. Each return to
+   HUNT of an enabled lane is a loss of lock. It sets the lane-loss sticky flag and
    advances the lane's loss counter.
 
 The exactly-one-start rule is what keeps a lane from locking onto steady channel data. With every

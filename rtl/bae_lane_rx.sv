@@ -1,0 +1,285 @@
+`include "bae_assert.svh"
+
+// One input lane. The raw word and the one before it form a 64-bit window,
+// and the 32 bits at the lane's bit offset are registered as the aligned word,
+// which always ends in the newest raw word. While hunting we check every
+// aligned header against the frame pattern and slip the offset by one bit on
+// a header that cannot belong to a frame. Sixteen accepted headers lock the
+// lane, which then counts its own word index and falls back to hunting after
+// four bad headers or four bad frames in a row.
+module bae_lane_rx
+  import bae_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic             [LANE_WORD_W-1:0] word_i,
+    output logic             [LANE_WORD_W-1:0] aligned_o,
+    output logic                               locked_o,
+    output bae_lane_status_t                   status_o,
+    output logic                               loss_o,
+    output logic                               upset_o
+);
+
+  localparam int unsigned HEADER_W = $bits(HEADER_START);
+  localparam int unsigned RUN_W = $clog2(LOCK_HEADERS + 1);
+  localparam int unsigned BAD_HEADERS_W = $clog2(UNLOCK_HEADERS);
+  localparam int unsigned BAD_FRAMES_W = $clog2(UNLOCK_FRAMES);
+  localparam logic [PHASE_W-1:0] LAST_WORD = PHASE_W'(WORDS_PER_FRAME - 1);
+  localparam logic [RUN_W-1:0] LOCK_RUN = RUN_W'(LOCK_HEADERS - 1);
+  localparam logic [BAD_HEADERS_W-1:0] LAST_BAD_HEADER = BAD_HEADERS_W'(UNLOCK_HEADERS - 1);
+  localparam logic [BAD_FRAMES_W-1:0] LAST_BAD_FRAME = BAD_FRAMES_W'(UNLOCK_FRAMES - 1);
+
+  // For two cycles after reset the aligned register shows words built from
+  // reset values, so they are not checked.
+  localparam int unsigned SKIP_W = 2;
+  localparam logic [SKIP_W-1:0] SKIP_AFTER_RESET = SKIP_W'(2);
+  localparam logic [SKIP_W-1:0] SKIP_AFTER_SLIP = SKIP_W'(1);
+
+  // Raw words and aligner
+  logic [LANE_WORD_W-1:0] raw_q;
+  logic [LANE_WORD_W-1:0] previous_q;
+  logic [2*LANE_WORD_W-1:0] window;
+  logic [LANE_WORD_W-1:0] aligned_d;
+  logic [LANE_WORD_W-1:0] aligned_q;
+  logic [OFFSET_W-1:0] offset_q;
+
+  assign window = {previous_q, raw_q};
+  assign aligned_d = LANE_WORD_W'(window >> offset_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_q      <= '0;
+      previous_q <= '0;
+      aligned_q  <= '0;
+    end else begin
+      raw_q      <= word_i;
+      previous_q <= raw_q;
+      aligned_q  <= aligned_d;
+    end
+  end
+
+  // Lock state
+  bae_lane_state_e state_d;
+  bae_lane_state_e state_q;
+  logic [$bits(bae_lane_state_e)-1:0] state_vote;
+  logic [OFFSET_W-1:0] offset_d;
+  logic [RUN_W-1:0] run_d;
+  logic [RUN_W-1:0] run_q;
+  logic [PHASE_W-1:0] word_d;
+  logic [PHASE_W-1:0] word_q;
+  logic [SKIP_W-1:0] skip_d;
+  logic [SKIP_W-1:0] skip_q;
+  logic [BAD_HEADERS_W-1:0] bad_headers_d;
+  logic [BAD_HEADERS_W-1:0] bad_headers_q;
+  logic [BAD_FRAMES_W-1:0] bad_frames_d;
+  logic [BAD_FRAMES_W-1:0] bad_frames_q;
+  logic frame_bad_d;
+  logic frame_bad_q;
+
+  logic state_mismatch;
+  logic offset_mismatch;
+  logic run_mismatch;
+  logic word_mismatch;
+  logic skip_mismatch;
+  logic bad_headers_mismatch;
+  logic bad_frames_mismatch;
+  logic frame_bad_mismatch;
+
+  bae_tmr_reg #(
+      .WIDTH      ($bits(bae_lane_state_e)),
+      .RESET_VALUE(LANE_HUNT)
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (state_d),
+      .q_o       (state_vote),
+      .mismatch_o(state_mismatch)
+  );
+
+  assign state_q = bae_lane_state_e'(state_vote);
+
+  bae_tmr_reg #(
+      .WIDTH(OFFSET_W)
+  ) u_offset (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (offset_d),
+      .q_o       (offset_q),
+      .mismatch_o(offset_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(RUN_W)
+  ) u_run (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (run_d),
+      .q_o       (run_q),
+      .mismatch_o(run_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(PHASE_W)
+  ) u_word (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (word_d),
+      .q_o       (word_q),
+      .mismatch_o(word_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH      (SKIP_W),
+      .RESET_VALUE(SKIP_AFTER_RESET)
+  ) u_skip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (skip_d),
+      .q_o       (skip_q),
+      .mismatch_o(skip_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(BAD_HEADERS_W)
+  ) u_bad_headers (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (bad_headers_d),
+      .q_o       (bad_headers_q),
+      .mismatch_o(bad_headers_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(BAD_FRAMES_W)
+  ) u_bad_frames (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (bad_frames_d),
+      .q_o       (bad_frames_q),
+      .mismatch_o(bad_frames_mismatch)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH(1)
+  ) u_frame_bad (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (frame_bad_d),
+      .q_o       (frame_bad_q),
+      .mismatch_o(frame_bad_mismatch)
+  );
+
+  assign upset_o = state_mismatch | offset_mismatch | run_mismatch | word_mismatch | skip_mismatch
+                 | bad_headers_mismatch | bad_frames_mismatch | frame_bad_mismatch;
+
+  // Header checks
+  logic [HEADER_W-1:0] header;
+  logic [PHASE_W-1:0] trailing_limit;
+  logic start_acceptable;
+  logic next_acceptable;
+  logic [PHASE_W-1:0] accepted_word;
+  logic header_bad;
+  logic frame_bad;
+  logic loss;
+
+  assign header = aligned_q[LANE_WORD_W-1-:HEADER_W];
+
+  // While hunting, word_q counts the 0101 headers accepted since the last
+  // 1010 or since the run began. A 1010 is acceptable only when it follows
+  // min(run, 7) such headers, and a 0101 only while fewer than 7 trail.
+  assign trailing_limit = (run_q < RUN_W'(LAST_WORD)) ? PHASE_W'(run_q) : LAST_WORD;
+  assign start_acceptable = (header == HEADER_START) && (word_q == trailing_limit);
+  assign next_acceptable = (header == HEADER_NEXT) && (word_q != LAST_WORD);
+  assign accepted_word = start_acceptable ? '0 : word_q + 1'b1;
+
+  // Once locked, word_q is the index of the word in the aligned register
+  assign header_bad = header != ((word_q == '0) ? HEADER_START : HEADER_NEXT);
+  assign frame_bad = frame_bad_q || header_bad;
+
+  always_comb begin
+    state_d       = state_q;
+    offset_d      = offset_q;
+    run_d         = run_q;
+    word_d        = word_q;
+    skip_d        = skip_q;
+    bad_headers_d = '0;
+    bad_frames_d  = '0;
+    frame_bad_d   = 1'b0;
+    loss          = 1'b0;
+
+    case (state_q)
+      LANE_HUNT: begin
+        if (skip_q != '0) begin
+          skip_d = skip_q - 1'b1;
+        end else if (start_acceptable || next_acceptable) begin
+          run_d  = run_q + 1'b1;
+          word_d = accepted_word;
+          if (run_q == LOCK_RUN) begin
+            state_d = LANE_LOCKED;
+            run_d   = '0;
+            word_d  = accepted_word + 1'b1;
+          end
+        end else begin
+          offset_d = offset_q + 1'b1;
+          run_d    = '0;
+          word_d   = '0;
+          skip_d   = SKIP_AFTER_SLIP;
+        end
+      end
+
+      LANE_LOCKED: begin
+        word_d = word_q + 1'b1;
+
+        bad_headers_d = header_bad ? bad_headers_q + 1'b1 : '0;
+        if (header_bad && bad_headers_q == LAST_BAD_HEADER) begin
+          loss = 1'b1;
+        end
+
+        if (word_q == LAST_WORD) begin
+          bad_frames_d = frame_bad ? bad_frames_q + 1'b1 : '0;
+          if (frame_bad && bad_frames_q == LAST_BAD_FRAME) begin
+            loss = 1'b1;
+          end
+        end else begin
+          bad_frames_d = bad_frames_q;
+          frame_bad_d  = frame_bad;
+        end
+
+        if (loss) begin
+          state_d       = LANE_HUNT;
+          run_d         = '0;
+          word_d        = '0;
+          bad_headers_d = '0;
+          bad_frames_d  = '0;
+          frame_bad_d   = 1'b0;
+        end
+      end
+
+      default: begin
+        state_d = LANE_HUNT;
+        run_d   = '0;
+        word_d  = '0;
+        skip_d  = '0;
+      end
+    endcase
+  end
+
+  // Outputs
+  assign aligned_o = aligned_q;
+  assign locked_o = state_q == LANE_LOCKED;
+  assign loss_o = loss;
+  assign status_o.locked = state_d == LANE_LOCKED;
+  assign status_o.word = (state_d == LANE_LOCKED) ? word_d : '0;
+
+  // Assertions
+  `BAE_ASSERT(a_state_legal, state_q inside {LANE_HUNT, LANE_LOCKED}, clk_i, rst_ni)
+  `BAE_ASSERT(a_run_range, run_q <= RUN_W'(LOCK_HEADERS), clk_i, rst_ni)
+  `BAE_ASSERT(a_skip_range, skip_q <= SKIP_AFTER_RESET, clk_i, rst_ni)
+  `BAE_ASSERT(a_offset_hunt_only, offset_d != offset_q |-> state_q == LANE_HUNT, clk_i, rst_ni)
+  `BAE_ASSERT(a_slip_by_one, offset_d != offset_q |-> offset_d == offset_q + 1'b1, clk_i, rst_ni)
+  `BAE_ASSERT(a_slip_skips_next, offset_d != offset_q |=> offset_d == offset_q, clk_i, rst_ni)
+  `BAE_ASSERT(a_locked_counts, locked_o && status_o.locked |=> word_q == $past(word_q) + 1'b1,
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_loss_when_locked, loss_o |-> locked_o && !status_o.locked, clk_i, rst_ni)
+
+endmodule
