@@ -1,0 +1,486 @@
+// Top-level testbench
+module bae_tb
+  import bae_pkg::*;
+;
+
+  localparam realtime HALF_PERIOD = 7.8125ns;
+  localparam logic [6:0] TARGET_ADDRESS = 7'h2A;
+  localparam int FCMD_WORD_BITS = 8;
+  localparam int FAST_RESET_TO_IDLE = 4;
+  localparam int PRELOAD_CYCLE = 3;
+  localparam logic [15:0] LANE_ENABLE_REGISTER = 16'h0013;
+  localparam logic [7:0] IDLE_CODE = 8'h5A;
+  localparam logic [7:0] RESET_CODE = 8'h81;
+  localparam logic [7:0] RESYNC_CODE = 8'h37;
+  localparam logic [7:0] FRAME_ZERO_CODE = 8'hEC;
+
+  // Clock and cycle count
+  logic clk;
+  int   edges = 0;
+  int   first_release;
+  int   cycle;
+
+  assign cycle = edges - first_release;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // Ports
+  logic power_up = 1'b1;
+  logic rst_q = 1'b0;
+  logic rst_n;
+  logic [LANES-1:0][LANE_WORD_W-1:0] lane_word;
+  logic fcmd;
+  logic scl;
+  logic sda;
+  logic sda_oe;
+  logic [6:0] i2c_address;
+  bae_link_word_t link_word;
+  logic link_sof;
+  logic link_valid;
+
+  assign rst_n = power_up || rst_q;
+  assign i2c_address = TARGET_ADDRESS;
+
+  bae_top dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lane_word_i  (lane_word),
+      .fcmd_i       (fcmd),
+      .scl_i        (scl),
+      .sda_i        (sda),
+      .sda_oe_o     (sda_oe),
+      .i2c_address_i(i2c_address),
+      .link_word_o  (link_word),
+      .link_sof_o   (link_sof),
+      .link_valid_o (link_valid)
+  );
+
+  // Bus-functional models
+  logic [LANES-1:0] frame_end;
+  logic [LANES-1:0][31:0] frame_index;
+  logic [LANES-1:0] lane_enable = '1;
+  logic lanes_changing = 1'b0;
+  logic cut_allowed = 1'b0;
+
+  bae_deserializer deserializer (
+      .clk_i        (clk),
+      .cycle_i      (cycle),
+      .lane_word_o  (lane_word),
+      .frame_end_o  (frame_end),
+      .frame_index_o(frame_index)
+  );
+
+  bae_fcmd_source fcmd_source (
+      .clk_i (clk),
+      .fcmd_o(fcmd)
+  );
+
+  bae_i2c_master i2c_master (
+      .clk_i          (clk),
+      .target_sda_oe_i(sda_oe),
+      .scl_o          (scl),
+      .sda_o          (sda)
+  );
+
+  bae_store_backdoor store_backdoor ();
+
+  bae_link_monitor link_monitor (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cycle_i         (cycle),
+      .link_word_i     (link_word),
+      .link_sof_i      (link_sof),
+      .link_valid_i    (link_valid),
+      .sda_oe_i        (sda_oe),
+      .frame_end_i     (frame_end),
+      .frame_index_i   (frame_index),
+      .lane_enable_i   (lane_enable),
+      .lanes_changing_i(lanes_changing),
+      .cut_allowed_i   (cut_allowed)
+  );
+
+  // Scenario
+  typedef logic [CHANNELS-1:0][SAMPLE_W-1:0] frame_t;
+
+  int total_cycles;
+  int event_cycle[$];
+  string event_text[$];
+  int flip_cycle[$];
+  string flip_text[$];
+  int preload_bank[$];
+  int preload_item[$];
+  int preload_value[$];
+  int fcmd_phase;
+  int i2c_timing[$];
+  int reset_until = 0;
+  int lane_enable_writes = 0;
+  int lane_enable_applied = 0;
+  logic [LANES-1:0] lane_enable_written;
+  bit cut_cycle[int];
+  string i2c_requests[$];
+  string fcmd_requests[$];
+  event i2c_request;
+  event fcmd_request;
+  int trace_file;
+
+  function automatic void split(input string line, output string words[$]);
+    int start = -1;
+
+    words = {};
+    for (int i = 0; i <= line.len(); i++) begin
+      byte  character = (i < line.len()) ? line.getc(i) : 8'd32;
+      logic blank = character inside {8'd9, 8'd10, 8'd13, 8'd32} || character == "#";
+
+      if (blank && start >= 0) begin
+        words.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (!blank && start < 0) begin
+        start = i;
+      end
+      if (character == "#") break;
+    end
+  endfunction
+
+  function automatic bit is_digits(input string text, input bit hex);
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text.getc(i);
+      if (!(character inside {["0" : "9"]} ||
+            (hex && (character inside {["a" : "f"], ["A" : "F"]})))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Decimal, or hexadecimal with 0x
+  function automatic int number(input string text);
+    if (text.len() > 2 && text.substr(0, 1) == "0x") begin
+      if (!is_digits(text.substr(2, text.len() - 1), 1'b1))
+        $fatal(1, "scenario: bad number %s", text);
+      return text.substr(2, text.len() - 1).atohex();
+    end
+    if (text.len() > 1 && text.getc(0) == "-") return -number(text.substr(1, text.len() - 1));
+    if (!is_digits(text, 1'b0)) $fatal(1, "scenario: bad number %s", text);
+    return text.atoi();
+  endfunction
+
+  // Hexadecimal, 0x optional
+  function automatic int hex_number(input string text);
+    if (text.len() > 2 && text.substr(0, 1) == "0x") text = text.substr(2, text.len() - 1);
+    if (!is_digits(text, 1'b1)) $fatal(1, "scenario: bad hex number %s", text);
+    return text.atohex();
+  endfunction
+
+  function automatic void expect_words(input string words[$], input int count);
+    if (words.size() != count) begin
+      $fatal(1, "scenario: %s takes %0d fields, got %0d", words[0], count - 1, words.size() - 1);
+    end
+  endfunction
+
+  // Kept in file order within a cycle
+  function automatic void add_event(input int at, input string text);
+    int position;
+
+    if (text.substr(0, 4) == "flip ") begin
+      position = flip_cycle.size();
+      while (position > 0 && flip_cycle[position-1] > at) position--;
+      flip_cycle.insert(position, at);
+      flip_text.insert(position, text);
+    end else begin
+      position = event_cycle.size();
+      while (position > 0 && event_cycle[position-1] > at) position--;
+      event_cycle.insert(position, at);
+      event_text.insert(position, text);
+    end
+  endfunction
+
+  function automatic void read_scenario(input string path);
+    int file;
+    string line;
+    string words[$];
+    logic [LANES-1:0] initial_enable = '1;
+    frame_t frame;
+
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "scenario: cannot open %s", path);
+    total_cycles = -1;
+    fcmd_phase   = 0;
+
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      split(line, words);
+      if (words.size() == 0) continue;
+
+      case (words[0])
+        "build": begin
+          expect_words(words, 2);
+          if (words[1] != ((LANES == 1) ? "small" : "large")) begin
+            $fatal(1, "scenario: build %s on the %s testbench", words[1],
+                   (LANES == 1) ? "small" : "large");
+          end
+        end
+
+        "cycles": begin
+          expect_words(words, 2);
+          total_cycles = number(words[1]);
+        end
+
+        "lane": begin
+          expect_words(words, 4);
+          if (number(words[1]) < 0 || number(words[1]) >= LANES)
+            $fatal(1, "scenario: no lane %s", words[1]);
+          deserializer.set_delay(number(words[1]), number(words[2]));
+          initial_enable[number(words[1])] = number(words[3]) != 0;
+        end
+
+        "frame": begin
+          expect_words(words, CHANNELS + 1);
+          for (int channel = 0; channel < CHANNELS; channel++) begin
+            frame[channel] = SAMPLE_W'(hex_number(words[channel+1]));
+          end
+          deserializer.add_frame(frame);
+        end
+
+        "preload": begin
+          expect_words(words, 4);
+          preload_bank.push_back(number(words[1]));
+          preload_item.push_back(number(words[2]));
+          preload_value.push_back(hex_number(words[3]));
+        end
+
+        "fcmd_phase": begin
+          expect_words(words, 2);
+          fcmd_phase = number(words[1]) % FCMD_WORD_BITS;
+        end
+
+        "i2c_timing": begin
+          expect_words(words, 5);
+          i2c_timing = {number(words[1]), number(words[2]), number(words[3]), number(words[4])};
+        end
+
+        "event": begin
+          string text;
+
+          if (words.size() < 3) $fatal(1, "scenario: event without a kind");
+          text = words[2];
+          for (int i = 3; i < words.size(); i++) text = {text, " ", words[i]};
+          if (number(words[1]) < 0) $fatal(1, "scenario: event before cycle 0");
+          add_event(number(words[1]), text);
+        end
+
+        default: $fatal(1, "scenario: unknown item %s", words[0]);
+      endcase
+    end
+    $fclose(file);
+
+    if (total_cycles < 0) $fatal(1, "scenario: no cycles given");
+    if (initial_enable != '1) add_event(0, $sformatf("lane_enable 0x%0h", initial_enable));
+  endfunction
+
+  // Main sequence
+  initial begin
+    string scenario_path;
+    string trace_path;
+
+    if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=PATH");
+    if (!$value$plusargs("trace=%s", trace_path)) $fatal(1, "no +trace=PATH");
+    read_scenario(scenario_path);
+    trace_file = $fopen(trace_path, "w");
+    if (trace_file == 0) $fatal(1, "cannot open %s", trace_path);
+
+    // The command source puts its word boundaries at multiples of 8 rising
+    // edges, so the length of the first reset sets the scenario's phase.
+    first_release = 2 * FCMD_WORD_BITS - fcmd_phase;
+
+    // Asynchronous reset from the first nanosecond
+    #1ns;
+    power_up = 1'b0;
+
+    // Bus timing after the master has set its defaults
+    if (i2c_timing.size() != 0) begin
+      i2c_master.scl_low = i2c_timing[0];
+      i2c_master.scl_high = i2c_timing[1];
+      i2c_master.data_delay = i2c_timing[2];
+      i2c_master.scl_skew = (i2c_timing[3] < 0) ? -i2c_timing[3] : 0;
+      i2c_master.sda_skew = (i2c_timing[3] > 0) ? i2c_timing[3] : 0;
+    end
+  end
+
+  // Count, reset and trace at each edge. The time before the first rising
+  // edge is not a cycle, and flops whose reset starts low from a random
+  // initial state only take it at that edge, so it is left out of the trace.
+  always @(posedge clk) begin
+    if (edges > 0) write_trace_line();
+    if (cycle == total_cycles - 1) finish_run();
+
+    edges <= edges + 1;
+    rst_q <= !(cycle + 1 < 0 || cycle + 1 < reset_until);
+    cut_allowed <= cut_cycle.exists(cycle + 1);
+
+    // Enable mask as the monitor should assume it
+    if (!rst_n) begin
+      lane_enable <= '1;
+      lane_enable_applied <= lane_enable_writes;
+    end else if (lane_enable_applied != lane_enable_writes) begin
+      lane_enable <= lane_enable_written;
+      lane_enable_applied <= lane_enable_writes;
+    end
+  end
+
+  // Store contents are deposited mid-cycle, so a flip in cycle n is seen at
+  // edge n + 1. Preloads wait until the internal resets have released the
+  // store. Every other event is taken half a cycle early, so that the models
+  // drive it from the edge that starts its cycle.
+  always @(negedge clk) begin
+    if (rst_n && (cycle == PRELOAD_CYCLE || (reset_until > 0 && cycle == reset_until + PRELOAD_CYCLE))) begin
+      apply_preloads();
+    end
+    while (flip_cycle.size() != 0 && flip_cycle[0] <= cycle) begin
+      void'(flip_cycle.pop_front());
+      run_event(flip_text.pop_front());
+    end
+    while (event_cycle.size() != 0 && event_cycle[0] == cycle + 1) begin
+      void'(event_cycle.pop_front());
+      run_event(event_text.pop_front());
+    end
+  end
+
+  task automatic apply_preloads();
+    foreach (preload_bank[i]) begin
+      store_backdoor.preload(preload_bank[i], preload_item[i], 8'(preload_value[i]));
+    end
+  endtask
+
+  function automatic logic [7:0] command_code(input string name);
+    case (name)
+      "RESET": return RESET_CODE;
+      "RESYNC": return RESYNC_CODE;
+      "FRAME_ZERO": return FRAME_ZERO_CODE;
+      "IDLE": return IDLE_CODE;
+      default: return 8'(number(name));
+    endcase
+  endfunction
+
+  task automatic run_event(input string text);
+    string words[$];
+
+    split(text, words);
+    $display("cycle %0d: %s", (words[0] == "flip") ? cycle : cycle + 1, text);
+    case (words[0])
+      "lane_delay": begin
+        expect_words(words, 3);
+        deserializer.set_delay(number(words[1]), number(words[2]));
+      end
+
+      "lane_enable", "i2c_write", "i2c_read": begin
+        i2c_requests.push_back(text);
+        ->i2c_request;
+      end
+
+      "fcmd", "fcmd_slip": begin
+        expect_words(words, 2);
+        fcmd_requests.push_back(text);
+        ->fcmd_request;
+      end
+
+      "reset": begin
+        expect_words(words, 2);
+        reset_until = cycle + 1 + number(words[1]);
+      end
+
+      "flip": begin
+        expect_words(words, 5);
+        store_backdoor.flip(number(words[1]), number(words[2]), number(words[3]), number(words[4]));
+      end
+
+      default: $fatal(1, "scenario: unknown event %s", words[0]);
+    endcase
+  endtask
+
+  // Fast commands, one at a time
+  initial begin
+    string words[$];
+    int unsigned last_cycle;
+
+    forever begin
+      while (fcmd_requests.size() == 0) @(fcmd_request);
+      split(fcmd_requests.pop_front(), words);
+      if (words[0] == "fcmd_slip") begin
+        fcmd_source.slip(number(words[1]));
+      end else begin
+        fcmd_source.send_word(command_code(words[1]), last_cycle);
+        $display("cycle %0d: fcmd %s last bit", int'(last_cycle) - first_release, words[1]);
+        if (command_code(words[1]) == RESET_CODE) begin
+          cut_cycle[int'(last_cycle)-first_release+FAST_RESET_TO_IDLE] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // I2C transfers, one at a time
+  initial begin
+    string words[$];
+    logic [7:0] data[$];
+    logic acks[$];
+    string line;
+
+    forever begin
+      while (i2c_requests.size() == 0) @(i2c_request);
+      split(i2c_requests.pop_front(), words);
+      data = {};
+
+      case (words[0])
+        "lane_enable": begin
+          lanes_changing = 1'b1;
+          data.push_back(8'(number(words[1])));
+          i2c_master.write_registers(TARGET_ADDRESS, LANE_ENABLE_REGISTER, data, acks);
+          lane_enable_written = LANES'(number(words[1]));
+          lane_enable_writes++;
+          lanes_changing = 1'b0;
+        end
+
+        "i2c_write": begin
+          for (int i = 2; i < words.size(); i++) data.push_back(8'(hex_number(words[i])));
+          i2c_master.write_registers(TARGET_ADDRESS, 16'(number(words[1])), data, acks);
+        end
+
+        "i2c_read": begin
+          i2c_master.read_registers(TARGET_ADDRESS, 16'(number(words[1])), number(words[2]), data,
+                                    acks);
+        end
+
+        default: $fatal(1, "scenario: unknown I2C request %s", words[0]);
+      endcase
+
+      line = "";
+      foreach (acks[i]) line = {line, acks[i] ? " ack" : " nack"};
+      foreach (data[i]) line = {line, $sformatf(" %02h", data[i])};
+      $display("cycle %0d: %s 0x%04h done,%s", cycle, words[0],
+               (words[0] == "lane_enable") ? LANE_ENABLE_REGISTER : 16'(number(words[1])), line);
+    end
+  end
+
+  // One line per cycle, ports as seen in that cycle
+  function automatic void write_trace_line();
+    if (cycle < 0) $fwrite(trace_file, "-%0h %h", -cycle, rst_n);
+    else $fwrite(trace_file, "%0h %h", cycle, rst_n);
+    for (int lane = 0; lane < LANES; lane++) $fwrite(trace_file, " %h", lane_word[lane]);
+    $fwrite(trace_file, " %h %h %h %h %h %h %h %h\n", fcmd, scl, sda, i2c_address, link_word,
+            link_sof, link_valid, sda_oe);
+  endfunction
+
+  function automatic void finish_run();
+    int failures;
+
+    $fclose(trace_file);
+    failures = link_monitor.report() + int'(i2c_master.errors);
+    if (failures != 0) $fatal(1, "bae_tb: %0d failures", failures);
+    $display("bae_tb: %0d cycles, no failures", total_cycles);
+    $finish;
+  endfunction
+
+endmodule
