@@ -1,0 +1,63 @@
+`include "bae_assert.svh"
+
+// MAC array: the conv layer hands its P activations per cycle straight to the dense layer
+module bae_mac_array
+  import bae_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input bae_seq_t seq_i,
+    input bae_act_t [CHANNELS-1:0] operand_i,
+    // The calibration shifts in the banks belong to input capture
+    // verilator lint_off UNUSEDSIGNAL
+    input bae_bank_t [1:0] bank_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output bae_latent_t [LATENTS-1:0] latent_o
+);
+
+  // Bank fields per layer
+  bae_weight_t [1:0][FILTERS-1:0][        TAPS-1:0] conv_weight;
+  bae_shift_t  [1:0]                                conv_shift;
+  bae_weight_t [1:0][LATENTS-1:0][CONV_OUTPUTS-1:0] dense_weight;
+  bae_shift_t  [1:0]                                dense_shift;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign conv_weight[b]  = bank_i[b].conv;
+    assign conv_shift[b]   = bank_i[b].conv_shift;
+    assign dense_weight[b] = bank_i[b].dense;
+    assign dense_shift[b]  = bank_i[b].dense_shift;
+  end
+
+  // Layers
+  bae_act_t [CONV_PER_CYCLE-1:0] conv_activation;
+  logic     [CONV_PER_CYCLE-1:0] conv_nonzero;
+
+  bae_conv_layer u_conv_layer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .seq_i       (seq_i),
+      .operand_i   (operand_i),
+      .weight_i    (conv_weight),
+      .shift_i     (conv_shift),
+      .activation_o(conv_activation),
+      .nonzero_o   (conv_nonzero)
+  );
+
+  bae_dense_layer u_dense_layer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .seq_i       (seq_i),
+      .activation_i(conv_activation),
+      .nonzero_i   (conv_nonzero),
+      .weight_i    (dense_weight),
+      .shift_i     (dense_shift),
+      .latent_o    (latent_o)
+  );
+
+  // Assertions
+  `BAE_ASSERT_INIT(a_conv_reads_operands, CONV_ISSUE_START == OPERAND_START)
+  `BAE_ASSERT_INIT(a_dense_follows_conv, DENSE_ISSUE_START == CONV_RESULT_START)
+
+  `BAE_ASSERT(a_latent_known, !$isunknown(latent_o), clk_i, rst_ni)
+
+endmodule
