@@ -71,3 +71,8 @@ test-top:
 	echo "$$known known failures (dv/tests/known_failures.txt)"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# The small build alone, for mutant runs
+.PHONY: test-top-small
+test-top-small:
+	@$(MAKE) --no-print-directory test-top TOP_BUILDS=small
