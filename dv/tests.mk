@@ -57,7 +57,9 @@ test-top:
 	@results=""; \
 	for case in $(TOP_CASES); do \
 	  builds=$$($(PYTHON) dv/model/scenario.py --builds dv/tests/cases/$$case.py 2>/dev/null) || builds="$(TOP_BUILDS)"; \
-	  for build in $$builds; do results="$$results build/tests/$$build/$$case/result"; done; \
+	  for build in $$builds; do \
+	    case " $(TOP_BUILDS) " in *" $$build "*) results="$$results build/tests/$$build/$$case/result" ;; esac; \
+	  done; \
 	done; \
 	$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $$results || true; \
 	passed=0; failed=0; known=0; \
