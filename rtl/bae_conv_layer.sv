@@ -165,7 +165,7 @@ module bae_conv_layer
 
   bae_clock_gate u_issue_gate (
       .clk_i   (clk_i),
-      .enable_i(issue_valid),
+      .enable_i(issue_valid || !rst_ni),
       .gclk_o  (issue_clk)
   );
 
@@ -192,7 +192,7 @@ module bae_conv_layer
 
   bae_clock_gate u_tree_gate (
       .clk_i   (clk_i),
-      .enable_i(tree_valid),
+      .enable_i(tree_valid || !rst_ni),
       .gclk_o  (tree_clk)
   );
 
@@ -224,7 +224,7 @@ module bae_conv_layer
 
   bae_clock_gate u_result_gate (
       .clk_i   (clk_i),
-      .enable_i(result_valid),
+      .enable_i(result_valid || !rst_ni),
       .gclk_o  (result_clk)
   );
 

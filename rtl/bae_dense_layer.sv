@@ -144,7 +144,7 @@ module bae_dense_layer
 
   bae_clock_gate u_issue_gate (
       .clk_i   (clk_i),
-      .enable_i(issue_valid),
+      .enable_i(issue_valid || !rst_ni),
       .gclk_o  (issue_clk)
   );
 
@@ -171,7 +171,7 @@ module bae_dense_layer
 
   bae_clock_gate u_tree_gate (
       .clk_i   (clk_i),
-      .enable_i(tree_valid),
+      .enable_i(tree_valid || !rst_ni),
       .gclk_o  (tree_clk)
   );
 
@@ -200,7 +200,7 @@ module bae_dense_layer
 
   bae_clock_gate u_acc_gate (
       .clk_i   (clk_i),
-      .enable_i(acc_valid),
+      .enable_i(acc_valid || !rst_ni),
       .gclk_o  (acc_clk)
   );
 
@@ -230,7 +230,7 @@ module bae_dense_layer
 
   bae_clock_gate u_latent_gate (
       .clk_i   (clk_i),
-      .enable_i(latent_load),
+      .enable_i(latent_load || !rst_ni),
       .gclk_o  (latent_clk)
   );
 

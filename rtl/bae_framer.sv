@@ -132,7 +132,7 @@ module bae_framer
 
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
-        .enable_i(frame_write && (pointer_q == POINTER_W'(i))),
+        .enable_i((frame_write && (pointer_q == POINTER_W'(i))) || !rst_ni),
         .gclk_o  (write_clock)
     );
 
@@ -167,7 +167,7 @@ module bae_framer
 
   bae_clock_gate u_shift_gate (
       .clk_i   (clk_i),
-      .enable_i(shift_enable),
+      .enable_i(shift_enable || !rst_ni),
       .gclk_o  (shift_clock)
   );
 

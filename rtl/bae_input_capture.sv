@@ -156,7 +156,7 @@ module bae_input_capture
 
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
-        .enable_i(slot_enable),
+        .enable_i(slot_enable || !rst_ni),
         .gclk_o  (slot_clock)
     );
 
@@ -187,7 +187,7 @@ module bae_input_capture
 
   bae_clock_gate u_operand_gate (
       .clk_i   (clk_i),
-      .enable_i(load_enable),
+      .enable_i(load_enable || !rst_ni),
       .gclk_o  (operand_clock)
   );
 
