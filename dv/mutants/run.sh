@@ -1,18 +1,34 @@
 #!/usr/bin/env bash
 # Apply one row of the mutant table to a copy of the tree and run its test.
-# usage: dv/mutants/run.sh ID   (prints one result line: ID killed|survived|no-build|gone)
+# usage: dv/mutants/run.sh ID        prints: ID killed|survived|no-build|gone TEST
+#        dv/mutants/run.sh base TEST runs TEST on an unchanged copy: base TEST passed|failed
 set -u
 id=$1
-root=$(pwd)
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  git ls-files -z | xargs -0 cp --parents -t "$1"
+}
+
+if [ "$id" = base ]; then
+  work=build/mutants/base-$2
+  copy_tree "$work"
+  if make -C "$work" "$2" >"$work/test.log" 2>&1; then
+    echo "base $2 passed"
+  else
+    echo "base $2 failed"
+  fi
+  exit 0
+fi
+
 table=dv/mutants/mutants.tsv
 row=$(grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id')
 [ -n "$row" ] || { echo "$id error no-such-row"; exit 1; }
 IFS=$'\t' read -r _ _ unit line old new test <<<"$row"
 
 work=build/mutants/$id
-rm -rf "$work"
-mkdir -p "$work"
-git ls-files -z | grep -zv '^dv/mutants/' | xargs -0 cp --parents -t "$work"
+copy_tree "$work"
 
 # Apply the fault to its line, or to the one line that still holds the old text
 file=$work/rtl/$unit.sv
@@ -31,7 +47,7 @@ lines[target] = indent + new
 open(path, 'w').write('\n'.join(lines))
 PYTHON
 then
-  echo "$id gone"
+  echo "$id gone $test"
   exit 0
 fi
 
@@ -39,7 +55,7 @@ fi
 for build in large small; do
   if ! (cd "$work" && verilator --lint-only -Wno-fatal --top-module bae_top -f "rtl/bae_$build.f" \
     rtl/lint_waivers.vlt >/dev/null 2>&1); then
-    echo "$id no-build"
+    echo "$id no-build $test"
     exit 0
   fi
 done

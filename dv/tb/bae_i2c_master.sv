@@ -249,14 +249,14 @@ module bae_i2c_master #(
     oe_stable    = 0;
   end
 
-  // The first edge is skipped: with a random initial state the target's
-  // flops settle to their reset values only there
-  logic checking;
+  // The first edges are skipped: with a random initial state the target's
+  // flops settle to their reset values only once the clock runs
+  int unsigned edges_seen;
 
-  initial checking = 1'b0;
+  initial edges_seen = 0;
 
   always @(posedge clk_i) begin
-    if (checking && target_sda_oe_i !== oe_previous) begin
+    if (edges_seen >= 4 && target_sda_oe_i !== oe_previous) begin
       if (bus_scl || scl_previous) begin
         errors++;
         $error("%m: target SDA changed while SCL was high");
@@ -273,7 +273,7 @@ module bae_i2c_master #(
 
     scl_previous = bus_scl;
     oe_previous  = target_sda_oe_i;
-    checking     = 1'b1;
+    if (edges_seen < 4) edges_seen++;
   end
 
 endmodule
