@@ -246,6 +246,7 @@ EVENT_FIELDS = {
     "i2c_read": 2,
     "reset": 1,
     "flip": 4,
+    "upset": None,
 }
 
 
@@ -256,13 +257,15 @@ class Scenario:
         self.frames = []
         self.preloads = []
         self.flips = {}
+        self.register_flips = set()
         self.delay_changes = {}
         self.events = []
         self.read(path)
 
     def read(self, path):
         try:
-            lines = open(path).read().splitlines()
+            with open(path) as file:
+                lines = file.read().splitlines()
         except OSError as error:
             raise ModelError(f"cannot read {path}: {error}") from None
         raw_frames = []
@@ -325,6 +328,25 @@ class Scenario:
         else:
             raise ModelError(f"unknown item {kind}")
 
+    def read_upsets(self, path):
+        """Flips made by the testbench's injector; weight flips join the scenario's own."""
+        try:
+            with open(path) as file:
+                lines = file.read().splitlines()
+        except OSError as error:
+            raise ModelError(f"cannot read {path}: {error}") from None
+        for line_number, line in enumerate(lines, 1):
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            if len(words) == 5 and words[1] == "register":
+                self.register_flips.add(number(words[0]))
+            elif len(words) == 6 and words[1] == "weight":
+                bank, item, copy, bit = (number(text) for text in words[2:])
+                self.flips.setdefault(number(words[0]), []).append((bank, item, copy, bit))
+            else:
+                raise ModelError(f"{path}:{line_number}: not an upset")
+
     def check(self):
         build = self.build
         for bank, item, value in self.preloads:
@@ -345,7 +367,8 @@ class TraceLine:
 def read_trace(path, build):
     fields = build.lanes + 10
     try:
-        lines = open(path).read().splitlines()
+        with open(path) as file:
+            lines = file.read().splitlines()
     except OSError as error:
         raise ModelError(f"cannot read {path}: {error}") from None
     trace = []
@@ -603,7 +626,6 @@ class I2cTarget:
         self.after_ack = None
         self.master_ack = 1
         self.pointer = 0
-        self.pointer_high = 0
         self.transmit = 0
         self.transmit_bit = 0
 
@@ -631,16 +653,18 @@ class I2cTarget:
             self.after_ack = "transmit" if value & 1 else "register_high"
             return 1
         if self.stage == "register_high":
-            self.pointer_high = value
+            self.pointer = (value << 8) | (self.pointer & 0xFF)
             self.after_ack = "register_low"
             return 1
         if self.stage == "register_low":
-            self.pointer = (self.pointer_high << 8) | value
+            self.pointer = (self.pointer & 0xFF00) | value
             self.after_ack = "data"
             return 1
         acknowledge = self.registers.write(self.pointer, value, cycle)
         self.pointer = (self.pointer + 1) & 0xFFFF
         self.after_ack = "data"
+        if not acknowledge:
+            self.mode = "ignore"
         return acknowledge
 
     def advance(self, cycle, scl_pin, sda_pin, address):
@@ -905,6 +929,9 @@ class Block:
                 requests.item_writes.append((bank, item, value & ((1 << build.item_bits(item)) - 1)))
         return 1
 
+    def clear_snapshots(self):
+        self.snapshots = {name: high for name, high in self.snapshots.items() if name == "upsets"}
+
     def update_registers(self, cycle):
         """Loads the register file of the next cycle from this cycle's requests and events."""
         build = self.build
@@ -932,6 +959,8 @@ class Block:
         for name, high in requests.snapshots:
             self.snapshots[name] = high
         clear = bool(requests.control & CONTROL_CLEAR_COUNTERS)
+        if clear:
+            self.clear_snapshots()
         for lane in range(build.lanes):
             self.lane_errors[lane] = 0 if clear else min(0xFFFF, self.lane_errors[lane] + lane_error[lane])
             self.lane_losses[lane] = 0 if clear else min(0xFF, self.lane_losses[lane] + lane_loss[lane])
@@ -941,12 +970,13 @@ class Block:
         else:
             self.upsets = min(0xFFFF, self.upsets + ("upset" in counted))
 
-        # Fast RESET clears the status
-        if cycle + 1 in self.counter_hold:
+        # Fast RESET clears the status, and events of held cycles leave nothing
+        if cycle in self.counter_hold or cycle + 1 in self.counter_hold:
             self.sticky = 0
             self.lane_errors = [0] * build.lanes
             self.lane_losses = [0] * build.lanes
             self.fcmd_errors = 0
+            self.clear_snapshots()
 
         # Configuration and swap request
         if requests.lane_enable is not None:
@@ -969,6 +999,9 @@ class Block:
         for bank, item, copy, bit in self.scenario.flips.get(cycle, []):
             self.store.flip(bank, item, copy, bit)
             self.note(cycle, f"flip bank {bank} item {item} copy {copy} bit {bit}")
+        if cycle in self.scenario.register_flips:
+            self.raise_event(cycle, "upset")
+            self.note(cycle, "flip in a self-correcting register")
 
         # I2C target and register accesses
         self.i2c.advance(cycle, line.scl, line.sda, line.address)
@@ -1014,6 +1047,10 @@ class Block:
         self.cycle = following
         if core_held:
             self.reset_core()
+
+            # The last held cycle leads into phase 0, where a waiting swap completes
+            if following not in self.counter_hold:
+                self.swap(following)
             return
         self.sequence(following)
         self.capture(following)
@@ -1040,6 +1077,12 @@ class Block:
                 self.deskew[index] ^= 1
                 self.off[index] = 0
                 self.note(cycle, f"lane {index} deskew {self.deskew[index]}")
+
+    def swap(self, cycle):
+        if self.swap_pending:
+            self.active_bank ^= 1
+            self.swap_pending = 0
+            self.note(cycle, f"swap to bank {self.active_bank}")
 
     def sequence(self, cycle):
         taking = [bool((self.marker_enable >> index) & 1) and lane.locked for index, lane in enumerate(self.lanes)]
@@ -1086,11 +1129,8 @@ class Block:
                 zero = self.frame_zero_pending
         self.phase = phase
 
-        # Bank swap at phase 0
-        if phase == 0 and self.swap_pending:
-            self.active_bank ^= 1
-            self.swap_pending = 0
-            self.note(cycle, f"swap to bank {self.active_bank}")
+        if phase == 0:
+            self.swap(cycle)
 
         # Frame record
         if new_frame:
@@ -1223,10 +1263,15 @@ def main(arguments=None):
     parser.add_argument("trace")
     parser.add_argument("--log", action="store_true", help="print the model's events")
     parser.add_argument("--expected", metavar="PATH", help="write the expected trace")
+    parser.add_argument("--upsets", metavar="PATH", help="upset log of the testbench's injector")
     options = parser.parse_args(arguments)
 
     try:
         scenario = Scenario(options.scenario)
+        if options.upsets:
+            scenario.read_upsets(options.upsets)
+        elif any(kind == "upset" for _, kind, _ in scenario.events):
+            raise ModelError("the scenario has upset events, so the injector's log (--upsets) is needed")
         scenario.check()
         trace = read_trace(options.trace, scenario.build)
         if trace[-1].cycle != scenario.cycles - 1:

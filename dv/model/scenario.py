@@ -19,6 +19,28 @@ FCMD_NAMES = ("RESET", "RESYNC", "FRAME_ZERO", "IDLE")
 # Fast-mode Plus at 64 MHz: SCL low, SCL high, data delay after SCL falls, SCL/SDA skew
 FAST_PLUS_TIMING = (32, 17, 0, 0)
 
+# The master's START hold, repeated START setup, STOP setup and bus free
+# time, which stay at the Fast-mode Plus minimum in every bus timing
+START_HOLD = 17
+START_SETUP = 17
+STOP_SETUP = 17
+BUS_FREE = 32
+
+# A pin change in cycle x reaches the target's filtered level in cycle x + 6
+FILTER_DELAY = 6
+BYTE_BITS = 9
+
+
+class Transfer:
+    """Cycles of one I2C transfer as the block sees them."""
+
+    def __init__(self, start):
+        self.start = start
+        self.restart = None
+        self.commits = []
+        self.fetches = []
+        self.end = start
+
 
 class Case:
     def __init__(self, build_name, seed, name="case"):
@@ -35,7 +57,9 @@ class Case:
         self.i2c_timing = FAST_PLUS_TIMING
         self.cycles = None
         self.i2c_free = 0
+        self.bus_free = 0
         self.fcmd_free = 0
+        self.fcmd_slipped = 0
 
     # Frames
 
@@ -129,6 +153,15 @@ class Case:
         """Cycle in which word 0 of frame index starts at lane's port."""
         return (FRAME_STREAM_BITS * index + self.delays[lane]) // 32 + FIRST_WORD_CYCLE
 
+    def phase_zero(self, index):
+        """Phase 0 of frame index, from the latest lane's last raw word of the frame."""
+        last_bit = FRAME_STREAM_BITS * (index + 1) - 1
+        return max((last_bit + delay) // 32 for delay in self.delays) + FIRST_WORD_CYCLE - bae_model.LAST_WORD_TO_PHASE0
+
+    def first_word(self, index):
+        """Cycle of the first output word of frame index."""
+        return self.phase_zero(index) + bae_model.OUTPUT_START
+
     def traffic_end(self):
         """Cycle by which the last frame has left the output."""
         return self.frame_cycle(len(self.frames)) + max(self.delays) // 32 + bae_model.OUTPUT_START + 16
@@ -160,7 +193,76 @@ class Case:
 
     def i2c_queue(self, cycle, count):
         self.i2c_free = max(cycle, self.i2c_free) + self.i2c_bytes_cycles(count)
+        self.bus_free = max(self.bus_free, self.i2c_free)
         return self.i2c_free
+
+    # Exact transfers
+    # These follow the master cycle by cycle. A Transfer holds the commit
+    # cycle of every byte written, the fetch cycle of every byte read and the
+    # cycle in which the master is free again.
+
+    def bus_clock(self, base, bit):
+        """Cycle in which SCL falls at the pin for bit (0 = first bit after the START at base)."""
+        low, high = self.i2c_timing[:2]
+        return base + START_HOLD + (low + high) * bit
+
+    def filtered_edge(self, cycle):
+        """Cycle of the target's filtered SCL edge for a pin edge in cycle."""
+        return cycle + FILTER_DELAY + max(0, -self.i2c_timing[3])
+
+    def commit_delay(self, index):
+        """Cycles from the START to the commit of data byte index of a write."""
+        return self.filtered_edge(self.bus_clock(0, BYTE_BITS * (3 + index) + 8))
+
+    def restart_delay(self):
+        """Cycles from the START of a read to its repeated START."""
+        return self.bus_clock(0, 3 * BYTE_BITS) + self.i2c_timing[0] + START_SETUP
+
+    def fetch_delay(self, index):
+        """Cycles from the START of a read to the fetch of byte index."""
+        return self.filtered_edge(self.bus_clock(self.restart_delay(), BYTE_BITS * (1 + index)))
+
+    def bus_start(self, cycle):
+        if cycle < self.bus_free:
+            raise ValueError(f"I2C transfer at cycle {cycle} while the master is busy until {self.bus_free}")
+        return Transfer(cycle)
+
+    def bus_stop(self, transfer, base, bits):
+        transfer.end = self.bus_clock(base, bits) + self.i2c_timing[0] + STOP_SETUP + BUS_FREE + 1
+        self.bus_free = transfer.end
+        self.i2c_free = max(self.i2c_free, transfer.end)
+        return transfer
+
+    def write_transfer(self, cycle, register, *data, refused=None):
+        """Register write; refused is the index of the data byte the target will not acknowledge."""
+        transfer = self.bus_start(cycle)
+        self.event(cycle, "i2c_write", f"0x{register:04x}", *(f"{value:02x}" for value in data))
+        return self.write_cycles(transfer, len(data) if refused is None else refused + 1)
+
+    def lane_enable_transfer(self, cycle, mask):
+        """LANE_ENABLE write that the testbench also follows for its latency checks."""
+        transfer = self.bus_start(cycle)
+        self.event(cycle, "lane_enable", f"0x{mask:x}")
+        return self.write_cycles(transfer, 1)
+
+    def write_cycles(self, transfer, count):
+        transfer.commits = [transfer.start + self.commit_delay(index) for index in range(count)]
+        return self.bus_stop(transfer, transfer.start, BYTE_BITS * (3 + count))
+
+    def read_transfer(self, cycle, register, count=1):
+        transfer = self.bus_start(cycle)
+        self.event(cycle, "i2c_read", f"0x{register:04x}", count)
+        transfer.restart = cycle + self.restart_delay()
+        transfer.fetches = [cycle + self.fetch_delay(index) for index in range(count)]
+        return self.bus_stop(transfer, transfer.restart, BYTE_BITS * (1 + count))
+
+    def write_at(self, commit, register, *data, refused=None):
+        """Write whose first data byte commits in cycle commit."""
+        return self.write_transfer(commit - self.commit_delay(0), register, *data, refused=refused)
+
+    def read_at(self, fetch, register, count=1):
+        """Read whose first byte is fetched in cycle fetch."""
+        return self.read_transfer(fetch - self.fetch_delay(0), register, count)
 
     def fcmd(self, cycle, name):
         """Queues a fast command (a name or any code); returns the cycle of its last bit on the line."""
@@ -169,10 +271,42 @@ class Case:
         elif name not in FCMD_NAMES:
             raise ValueError(f"unknown fast command {name}")
         self.event(cycle, "fcmd", name)
-        start = max(cycle, self.fcmd_free)
-        start += (self.fcmd_phase - start) % 8
+        start = self.fcmd_boundary(cycle)
         self.fcmd_free = start + 8
         return start + 7
+
+    def fcmd_boundary(self, cycle):
+        """First free word boundary of the command line at or after cycle."""
+        start = max(cycle, self.fcmd_free)
+        return start + (self.fcmd_phase + self.fcmd_slipped - start) % 8
+
+    def fcmd_slip(self, cycle, bits):
+        """Delays the command line by bits; returns the first word boundary after the gap."""
+        if not 1 <= bits <= 7:
+            raise ValueError(f"slip of {bits} bits")
+        self.event(cycle, "fcmd_slip", bits)
+        start = self.fcmd_boundary(cycle)
+        self.fcmd_free = start + bits
+        self.fcmd_slipped += bits
+        return self.fcmd_free
+
+    def fcmd_realign(self, cycle, bits):
+        """Slips the command line by bits and returns a cycle by which the decoder has locked again.
+
+        The decoder drops its lock after eight invalid words and locks again
+        after four IDLE words. The margin keeps the next command clear of both."""
+        boundary = self.fcmd_slip(cycle, bits)
+        return boundary + 8 * (bae_model.FCMD_UNLOCK_WORDS + bae_model.FCMD_LOCK_WORDS) + 64
+
+    def fast_reset_hold(self, cycle, release):
+        """RESET words back to back from cycle on, so that the frame path leaves reset in cycle release."""
+        last = release - (bae_model.FCMD_EFFECT_DELAY + bae_model.FAST_RESET_CYCLES)
+        first = self.fcmd_boundary(cycle) + 7
+        if (last - first) % 8 or last < first:
+            raise ValueError(f"no run of RESET words from cycle {cycle} ends the hold in cycle {release}")
+        for start in range(first - 7, last, 8):
+            self.fcmd(start, "RESET")
+        return first
 
     def lane_delay(self, cycle, lane, bits):
         if not 0 <= bits <= MAX_DELAY:

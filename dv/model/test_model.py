@@ -1,6 +1,7 @@
 """Quick checks of the model's arithmetic, CRC, lane alignment and decoders."""
 
 import sys
+import tempfile
 import unittest
 from pathlib import Path
 
@@ -169,6 +170,149 @@ class DecoderTest(unittest.TestCase):
         for cycle in range(16):
             target.advance(cycle, 0 if cycle in (3, 4, 5) else 1, 1, 0x2A)
             self.assertEqual(target.scl[-1], 1)
+
+
+class Registers:
+    """Register file stand-in that records accesses."""
+
+    def __init__(self, acknowledge=1):
+        self.acknowledge = acknowledge
+        self.writes = []
+        self.reads = []
+
+    def write(self, address, value, cycle):
+        self.writes.append((address, value))
+        return self.acknowledge
+
+    def read(self, address, cycle):
+        self.reads.append(address)
+        return 0xA5
+
+
+class Bus:
+    """Fast-mode Plus master at pin level, driving the model's target."""
+
+    def __init__(self, target):
+        self.target = target
+        self.cycle = 0
+
+    def hold(self, scl, sda, cycles):
+        pulled = 0
+        for _ in range(cycles):
+            pulled |= self.target.sda_oe
+            self.target.advance(self.cycle, scl, int(sda and not self.target.sda_oe), 0x2A)
+            self.cycle += 1
+        return pulled
+
+    def start(self):
+        self.hold(1, 1, 40)
+        self.hold(1, 0, 17)
+
+    def stop(self):
+        self.hold(0, 0, 32)
+        self.hold(1, 0, 17)
+        self.hold(1, 1, 32)
+
+    def byte(self, value):
+        """Sends value; returns the acknowledge."""
+        for bit in model.number_bits(value, 8):
+            self.hold(0, bit, 32)
+            self.hold(1, bit, 17)
+        self.hold(0, 1, 32)
+        return self.hold(1, 1, 17)
+
+
+class I2cTest(unittest.TestCase):
+    def test_refused_write_ignores_the_rest(self):
+        registers = Registers(acknowledge=0)
+        bus = Bus(model.I2cTarget(registers))
+        bus.start()
+        acks = [bus.byte(value) for value in (0x54, 0x10, 0x37, 0x11, 0x22)]
+        bus.stop()
+        self.assertEqual(acks, [1, 1, 1, 0, 0])
+        self.assertEqual(registers.writes, [(0x1037, 0x11)])
+
+    def test_register_high_byte_takes_effect_at_once(self):
+        registers = Registers()
+        bus = Bus(model.I2cTarget(registers))
+        bus.start()
+        for value in (0x54, 0x00, 0x13):
+            bus.byte(value)
+        bus.stop()
+
+        # A transfer that stops after the high byte still moves the address
+        bus.start()
+        bus.byte(0x54)
+        bus.byte(0x20)
+        bus.stop()
+        bus.start()
+        bus.byte(0x55)
+        bus.hold(0, 1, 32)
+        self.assertEqual(registers.reads, [0x2013])
+
+
+class BlockTest(unittest.TestCase):
+    def block(self):
+        with tempfile.TemporaryDirectory() as folder:
+            path = Path(folder) / "scenario.txt"
+            path.write_text("build small\ncycles 100\n")
+            return model.Block(model.Scenario(path))
+
+    @staticmethod
+    def line(cycle, fcmd):
+        entry = model.TraceLine()
+        entry.cycle = cycle
+        entry.lane_words = [0]
+        entry.fcmd, entry.scl, entry.sda, entry.address = fcmd, 1, 1, 0x2A
+        return entry
+
+    def run_commands(self, block, codes):
+        """Releases the block and plays command words from cycle 2; returns the cycle after the last."""
+        block.apply_reset(-1)
+        bits = [bit for code in codes for bit in model.number_bits(code, 8)]
+        cycle = -1
+        for bit in [1] * 3 + bits:
+            block.advance(self.line(cycle, bit))
+            cycle += 1
+        return cycle
+
+    def run_idle(self, block, end):
+        """IDLE words on the command line up to cycle end."""
+        while block.cycle < end:
+            block.advance(self.line(block.cycle, model.number_bits(model.FCMD_IDLE, 8)[(block.cycle - 2) % 8]))
+
+    def test_swap_waits_for_the_end_of_a_fast_reset(self):
+        block = self.block()
+        end = self.run_commands(block, [model.FCMD_IDLE] * 5 + [model.FCMD_RESET])
+        release = end - 1 + model.FCMD_EFFECT_DELAY + model.FAST_RESET_CYCLES
+        self.run_idle(block, end - 1 + model.FCMD_EFFECT_DELAY)
+        block.swap_pending = 1
+        self.run_idle(block, release - 1)
+        self.assertEqual((block.active_bank, block.swap_pending), (0, 1))
+        self.run_idle(block, release)
+        self.assertEqual((block.active_bank, block.swap_pending, block.phase), (1, 0, 0))
+
+    def test_refused_write_in_a_fast_reset_leaves_no_flag(self):
+        block = self.block()
+        end = self.run_commands(block, [model.FCMD_IDLE] * 5 + [model.FCMD_RESET])
+        last_held = end - 1 + model.FCMD_EFFECT_DELAY + model.FAST_RESET_CYCLES - 1
+        self.run_idle(block, last_held)
+        self.assertEqual(block.write(0x1000, 0x01, last_held), 0)
+        self.run_idle(block, last_held + 2)
+        self.assertEqual(block.sticky, 0)
+
+    def test_counter_clear_clears_the_snapshots(self):
+        block = self.block()
+        block.lane_errors = [0x1234]
+        block.upsets = 0x0567
+        block.read(model.REG_LANE_BASE, 0)
+        block.read(model.REG_UPSETS, 0)
+        block.update_registers(0)
+        self.assertEqual(block.read(model.REG_LANE_BASE + 1, 1), 0x12)
+        block.write(model.REG_CONTROL, model.CONTROL_CLEAR_COUNTERS, 1)
+        block.update_registers(1)
+        self.assertEqual(block.read(model.REG_LANE_BASE + 1, 2), 0)
+        self.assertEqual(block.read(model.REG_UPSETS + 1, 2), 0x05)
 
 
 if __name__ == "__main__":
