@@ -19,7 +19,9 @@ unit-capture: $(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb $(CAPTURE_BUILD_DIR)/sm
 	$(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb $(CAPTURE_RUN_FLAGS) +seed=2
 
 $(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb: $(CAPTURE_SOURCES) rtl/bae_assert.svh dv/unit/capture/unit.mk
+	@mkdir -p $(@D)
 	$(VERILATOR) $(CAPTURE_VERILATOR_FLAGS) --Mdir $(@D) $(CAPTURE_SOURCES)
 
 $(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb: $(CAPTURE_SOURCES) rtl/bae_assert.svh dv/unit/capture/unit.mk
+	@mkdir -p $(@D)
 	$(VERILATOR) $(CAPTURE_VERILATOR_FLAGS) +define+BAE_SMALL --Mdir $(@D) $(CAPTURE_SOURCES)

@@ -16,8 +16,10 @@ unit-i2c: $(I2C_BUILD)/large/Vbae_i2c_target_tb $(I2C_BUILD)/small/Vbae_i2c_targ
 	$(I2C_BUILD)/small/Vbae_i2c_target_tb $(I2C_RUN_FLAGS)
 
 $(I2C_BUILD)/large/Vbae_i2c_target_tb: $(I2C_DEPENDENCIES)
+	@mkdir -p $(@D)
 	verilator $(I2C_VERILATOR_FLAGS) --Mdir $(@D) $(I2C_SOURCES)
 
 $(I2C_BUILD)/small/Vbae_i2c_target_tb: $(I2C_DEPENDENCIES)
+	@mkdir -p $(@D)
 	verilator $(I2C_VERILATOR_FLAGS) +define+BAE_SMALL -CFLAGS -DBAE_SMALL --Mdir $(@D) \
 		$(I2C_SOURCES)

@@ -17,7 +17,9 @@ unit-mac: $(MAC_BUILD_DIR)/large/Vbae_mac_tb $(MAC_BUILD_DIR)/small/Vbae_mac_tb
 	$(MAC_BUILD_DIR)/small/Vbae_mac_tb $(MAC_RUN_FLAGS) +seed=2
 
 $(MAC_BUILD_DIR)/large/Vbae_mac_tb: $(MAC_SOURCES) rtl/bae_assert.svh dv/unit/mac/unit.mk
+	@mkdir -p $(@D)
 	$(VERILATOR) $(MAC_VERILATOR_FLAGS) --Mdir $(@D) $(MAC_SOURCES)
 
 $(MAC_BUILD_DIR)/small/Vbae_mac_tb: $(MAC_SOURCES) rtl/bae_assert.svh dv/unit/mac/unit.mk
+	@mkdir -p $(@D)
 	$(VERILATOR) $(MAC_VERILATOR_FLAGS) +define+BAE_SMALL --Mdir $(@D) $(MAC_SOURCES)

@@ -17,10 +17,12 @@ SEQUENCER_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 unit-sequencer: unit-sequencer-large unit-sequencer-small
 
 unit-sequencer-large:
+	@mkdir -p $(SEQUENCER_BUILD)/large
 	$(VERILATOR) $(SEQUENCER_VERILATOR_FLAGS) --Mdir $(SEQUENCER_BUILD)/large $(SEQUENCER_SOURCES)
 	$(SEQUENCER_BUILD)/large/Vbae_sequencer_tb $(SEQUENCER_RUN_FLAGS)
 
 unit-sequencer-small:
+	@mkdir -p $(SEQUENCER_BUILD)/small
 	$(VERILATOR) $(SEQUENCER_VERILATOR_FLAGS) +define+BAE_SMALL --Mdir $(SEQUENCER_BUILD)/small \
 		$(SEQUENCER_SOURCES)
 	$(SEQUENCER_BUILD)/small/Vbae_sequencer_tb $(SEQUENCER_RUN_FLAGS)
