@@ -704,6 +704,10 @@ lane lock state, offset and word count, the sequencer's phase, state, miss count
 frame records, the active bank and pending swap, the frame counter and the framer's word count are
 all triplicated. An upset in the synchronizer's first flops is removed by the glitch filter.
 
+The two reset synchronizers are triplicated as well, each copy a chain of two flops, and voted by a
+majority built from fixed cells so that its output cannot glitch. A flip in one of these copies is
+outvoted and is gone after at most two cycles. It is not counted in ``UPSETS``.
+
 The datapath is not triplicated: the raw and aligned lane words, the capture and operand
 registers, the MAC pipeline, the latents and the frame payload. An upset there corrupts at most
 the frame that passes through the flop, and the following frames are correct.

@@ -12,12 +12,16 @@ TB_SOURCES := \
   dv/tb/bae_fcmd_source.sv \
   dv/tb/bae_i2c_master.sv \
   dv/tb/bae_store_backdoor.sv \
+  dv/tb/bae_upset_injector.sv \
   dv/tb/bae_tb.sv
 
 # Warnings in the testbench models go to build.log and do not stop the build,
 # because the RTL is linted on its own with -Wall.
 TB_FLAGS := --binary -j 0 --timescale 1ns/100fs --top-module bae_tb \
   --x-initial unique --x-assign unique --assert +define+BAE_ASSERTIONS_ON -Wno-fatal
+
+# Cases that run with upsets injected
+TOP_PLUSARGS_upset_injection := +upset_period=200 +upset_seed=6021
 
 TOP_RESULTS := $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),build/tests/$(build)/$(case)/result))
 
@@ -26,22 +30,26 @@ TOP_RESULTS := $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),build/t
 tb-large: build/tb-large/bae_tb
 tb-small: build/tb-small/bae_tb
 
-build/tb-%/bae_tb: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES)
+# The injector's list of protected copies is taken from the elaborated design
+build/tb-%/bae_tb: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TB_FLAGS) -f rtl/bae_$*.f $(TB_SOURCES) -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
+	$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $(@D)/bae_upset_targets.svh
+	$(VERILATOR) $(TB_FLAGS) -f rtl/bae_$*.f +incdir+$(@D) $(TB_SOURCES) -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # One case on one build: scenario, simulation from a random initial state, model
 define TOP_CASE_RULE
 build/tests/$(1)/$(2)/result: build/tb-$(1)/bae_tb
 	@mkdir -p $$(@D)
-	@rm -f $$(@D)/scenario.txt $$(@D)/trace.txt
+	@rm -f $$(@D)/scenario.txt $$(@D)/trace.txt $$(@D)/upsets.txt
 	@seed=$$$$(printf '%s' "$(1)/$(2)" | cksum | cut -d ' ' -f 1); \
 	if $(PYTHON) dv/model/scenario.py dv/tests/cases/$(2).py $(1) $$(@D)/scenario.txt \
 	     > $$(@D)/scenario.log 2>&1 \
 	  && build/tb-$(1)/bae_tb +scenario=$$(@D)/scenario.txt +trace=$$(@D)/trace.txt \
+	     +upset_log=$$(@D)/upsets.txt $(TOP_PLUSARGS_$(2)) \
 	     +verilator+rand+reset+2 +verilator+seed+$$$$((seed % 1000000 + 1)) > $$(@D)/sim.log 2>&1 \
-	  && $(PYTHON) dv/model/bae_model.py $$(@D)/scenario.txt $$(@D)/trace.txt > $$(@D)/model.log 2>&1; \
+	  && $(PYTHON) dv/model/bae_model.py $$(@D)/scenario.txt $$(@D)/trace.txt --upsets $$(@D)/upsets.txt \
+	     > $$(@D)/model.log 2>&1; \
 	then echo pass > $$@; echo "pass  $(1) $(2)"; \
 	else echo fail > $$@; echo "FAIL  $(1) $(2)  (logs in $$(@D))"; fi
 endef

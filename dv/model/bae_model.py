@@ -340,7 +340,9 @@ class Scenario:
             if not words:
                 continue
             if len(words) == 5 and words[1] == "register":
-                self.register_flips.add(number(words[0]))
+                # The reset synchronizers are voted but report no correction
+                if not words[2].startswith(("u_cfg_reset.", "u_core_reset.")):
+                    self.register_flips.add(number(words[0]))
             elif len(words) == 6 and words[1] == "weight":
                 bank, item, copy, bit = (number(text) for text in words[2:])
                 self.flips.setdefault(number(words[0]), []).append((bank, item, copy, bit))

@@ -87,6 +87,13 @@ module bae_tb
 
   bae_store_backdoor store_backdoor ();
 
+  bae_upset_injector upset_injector (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .cycles_i(total_cycles)
+  );
+
   bae_link_monitor link_monitor (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -185,7 +192,7 @@ module bae_tb
   function automatic void add_event(input int at, input string text);
     int position;
 
-    if (text.substr(0, 4) == "flip ") begin
+    if (text.substr(0, 4) == "flip " || text.substr(0, 5) == "upset ") begin
       position = flip_cycle.size();
       while (position > 0 && flip_cycle[position-1] > at) position--;
       flip_cycle.insert(position, at);
@@ -369,7 +376,8 @@ module bae_tb
     string words[$];
 
     split(text, words);
-    $display("cycle %0d: %s", (words[0] == "flip") ? cycle : cycle + 1, text);
+    $display("cycle %0d: %s", (words[0] == "flip" || words[0] == "upset") ? cycle : cycle + 1,
+             text);
     case (words[0])
       "lane_delay": begin
         expect_words(words, 3);
@@ -396,6 +404,8 @@ module bae_tb
         expect_words(words, 5);
         store_backdoor.flip(number(words[1]), number(words[2]), number(words[3]), number(words[4]));
       end
+
+      "upset": upset_injector.request(words);
 
       default: $fatal(1, "scenario: unknown event %s", words[0]);
     endcase
@@ -477,7 +487,7 @@ module bae_tb
     int failures;
 
     $fclose(trace_file);
-    failures = link_monitor.report() + int'(i2c_master.errors);
+    failures = link_monitor.report() + int'(i2c_master.errors) + int'(upset_injector.report());
     if (failures != 0) $fatal(1, "bae_tb: %0d failures", failures);
     $display("bae_tb: %0d cycles, no failures", total_cycles);
     $finish;
