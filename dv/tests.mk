@@ -66,6 +66,8 @@ test-top:
 	for case in $(TOP_CASES); do \
 	  builds=$$($(PYTHON) dv/model/scenario.py --builds dv/tests/cases/$$case.py 2>/dev/null) || builds="$(TOP_BUILDS)"; \
 	  for build in $$builds; do \
+	    long=no; grep -q "^$$build/$$case " dv/tests/long_cases.txt && long=yes; \
+	    [ "$$long" = "$(TOP_LONG)" ] || continue; \
 	    case " $(TOP_BUILDS) " in *" $$build "*) results="$$results build/tests/$$build/$$case/result" ;; esac; \
 	  done; \
 	done; \
@@ -81,6 +83,13 @@ test-top:
 	echo "$$known known failures (dv/tests/known_failures.txt)"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Runs listed in dv/tests/long_cases.txt are left to test-long
+TOP_LONG ?= no
+
+.PHONY: test-long
+test-long:
+	@$(MAKE) --no-print-directory test-top TOP_LONG=yes
 
 # The small build alone, for mutant runs
 .PHONY: test-top-small
