@@ -9,32 +9,32 @@ module bae_vote_cell (
 );
 
 `ifdef BAE_IHP
-  (* keep, dont_touch = "true" *) logic ab_n;
-  (* keep, dont_touch = "true" *) logic bc_n;
-  (* keep, dont_touch = "true" *) logic ca_n;
+  (* keep, dont_touch = 1 *) logic ab_n;
+  (* keep, dont_touch = 1 *) logic bc_n;
+  (* keep, dont_touch = 1 *) logic ca_n;
 
-  (* keep, dont_touch = "true" *)
+  (* keep, dont_touch = 1 *)
   sg13g2_nand2_1 u_ab (
       .A(a_i),
       .B(b_i),
       .Y(ab_n)
   );
 
-  (* keep, dont_touch = "true" *)
+  (* keep, dont_touch = 1 *)
   sg13g2_nand2_1 u_bc (
       .A(b_i),
       .B(c_i),
       .Y(bc_n)
   );
 
-  (* keep, dont_touch = "true" *)
+  (* keep, dont_touch = 1 *)
   sg13g2_nand2_1 u_ca (
       .A(c_i),
       .B(a_i),
       .Y(ca_n)
   );
 
-  (* keep, dont_touch = "true" *)
+  (* keep, dont_touch = 1 *)
   sg13g2_nand3_1 u_or (
       .A(ab_n),
       .B(bc_n),

@@ -1,0 +1,26 @@
+# Synthesis of both builds in the OpenROAD flow, run from the repository root
+
+SYNTH_BUILDS := small large
+SYNTH_LIBRARY_DIR = $(FLOW_HOME)/platforms/ihp-sg13g2/lib
+SYNTH_WORK = $(abspath build/synth-$*)
+SYNTH_RESULTS = $(SYNTH_WORK)/results/ihp-sg13g2/bae_$*/base
+SYNTH_NETLIST = $(SYNTH_RESULTS)/1_2_yosys.v
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) BAE_BUILD=$* WORK_HOME=$(SYNTH_WORK)
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+
+# Netlist, figures and copy check first, then the rest of the flow's
+# synthesis stage (the database for layout)
+$(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	$(SYNTH_FLOW) $(SYNTH_NETLIST)
+	set -o pipefail; BAE_LIBRARY_DIR=$(SYNTH_LIBRARY_DIR) BAE_NETLIST=$(SYNTH_NETLIST) \
+	  sta -no_splash -exit syn/synth_report.tcl | tee $(SYNTH_WORK)/synth_report.txt
+	set -o pipefail; python3 syn/check_copies.py --build $* \
+	  --rtlil $(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil --netlist $(SYNTH_NETLIST) \
+	  --liberty $(SYNTH_LIBRARY_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  | tee $(SYNTH_WORK)/copy_check.txt
+	$(SYNTH_FLOW) synth
