@@ -49,7 +49,7 @@ UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk
 unit: $(UNIT_TARGETS)
 
 # Everything CI runs; each step reports, and the run fails if any step fails
-CI_STEPS ?= lint elab unit test-top mutants
+CI_STEPS ?= lint elab unit test-top formal mutants
 
 ci:
 	@passed=0; failed=0; \

@@ -1,0 +1,23 @@
+[tasks]
+small_prove small prove
+large_prove large prove
+small_cover small cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 20
+timeout 300
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+small: read_slang -D FORMAL -f rtl/bae_small.f bae_sequencer_recovery.sv --top bae_sequencer_recovery
+large: read_slang -D FORMAL -f rtl/bae_large.f bae_sequencer_recovery.sv --top bae_sequencer_recovery
+prep -top bae_sequencer_recovery
+
+[files]
+rtl ../rtl
+bae_sequencer_recovery.sv
