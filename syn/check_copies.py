@@ -80,6 +80,14 @@ def main():
         if len(copies) != 3:
             failures.append(f"{group[1:]}: {len(copies)} copies in the RTL")
 
+    # The reset voters must stay the four fixed cells of the consensus form
+    with open(args.netlist, encoding="utf-8") as file:
+        text = file.read()
+    for reset in ("u_cfg_reset", "u_core_reset"):
+        for cell, kind in (("u_ab", "nand2"), ("u_bc", "nand2"), ("u_ca", "nand2"), ("u_or", "nand3")):
+            if not re.search(rf"sg13g2_{kind}_1 \\{reset}\.u_vote\.{cell} ", text):
+                failures.append(f"{reset} voter: cell {cell} ({kind}) missing")
+
     for failure in failures:
         print(f"copy check: {failure}")
     print(f"copy check, {args.build} build: {len(groups)} groups, {len(rtl)} copies, "
