@@ -32,7 +32,8 @@ also listed under known issues in the README.
      - The framer's delay derives from one latency constant. Frames wait in a buffer and leave
        through an output shift register, word 0 at phase 5.
      - Latency measured on every frame by the link monitor and the model in every top-level case;
-       cases ``latency_offsets``, ``resync``, ``fast_reset``; latency assertion in the framer
+       cases ``latency_offsets``, ``resync``, ``fast_reset``; latency assertion in the framer;
+       proof ``latency`` in ``make formal``
    * - R3
      - Fast-command codes four bits apart can be rotations of IDLE. A line slipped by four bits
        then reads RESET every word and never drops lock.
@@ -51,7 +52,7 @@ also listed under known issues in the README.
      - major
      - Tests preload the banks through signal paths into all three copies. Real bus loads stay in
        the I2C tests. Most top-level cases and the mutants run on the small build.
-     - Run time of ``make test`` reported in the README
+     - Run time of ``make ci`` reported in the README; the large-bank load runs in ``make test-long``
    * - R6
      - A lane disabled because its link is dead flags every frame and runs its error counter.
      - minor
@@ -62,7 +63,8 @@ also listed under known issues in the README.
        16-cycle bound.
      - minor
      - The second consecutive miss loads phase 0 at that marker directly.
-     - Unit test ``unit-sequencer`` (recovery from every state, first marker at cycle 7)
+     - Unit test ``unit-sequencer`` (recovery from every state, first marker at cycle 7); proof
+       ``recovery`` in ``make formal``, with a cover of the worst case
    * - R8
      - A flip in a segment is cleared by an I2C write to another item of the segment before the
        scrubber comes, so the upset counter misses it.
@@ -96,7 +98,8 @@ also listed under known issues in the README.
      - major
      - The voter is built from fixed cells as the consensus form ab + bc + ca, kept through
        synthesis.
-     - ``bae_vote_cell`` instantiates the cells; ``make synth`` keeps them
+     - ``bae_vote_cell`` instantiates the cells; ``make synth`` fails if any of the four cells of
+       either reset voter is missing from the netlist
    * - S5
      - One clock gate per segment clocks all three copies, so an upset in its latch during a write
        loses the write in every copy with no mismatch to see.

@@ -1,0 +1,64 @@
+==================
+Upset protection
+==================
+
+Every flop of Baelo-AE falls in one of three classes. Control and configuration flops are
+triplicated through ``bae_tmr_reg``: three copies in kept hierarchies, a majority voter and a
+mismatch flag, and every copy reloads the voted next state each cycle, so a flipped copy is
+overwritten at the next edge. The weight items are triplicated in ``bae_weight_copy`` segments and
+repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
+that passes through the flop, and the specification says so.
+
+The table below was made by reading each unit's RTL for its registers. ``make synth`` counts the
+triplicated copies in the netlist and fails if any group is short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 14 28
+
+   * - Unit
+     - Triplicated, self-correcting
+     - Scrubbed
+     - Datapath
+   * - Resets
+     - Both reset synchronizers (three two-flop chains each, voted by a fixed-cell majority)
+     -
+     -
+   * - Input capture
+     - Per lane: lock state, offset, hunt run, word count, skip flag, bad-header and bad-frame
+       counts, frame-bad flag. Per frame: sampled lane enables and good flags.
+     -
+     - Raw and previous raw word, aligned word, deskew delay word, capture slots, operand register,
+       frame lane-error flag
+   * - Layer sequencer
+     - State, phase, phase-counted flag, miss count, frame records, deskews and their history,
+       drift flags, frame-zero pending, re-phase flag, active bank, swap pending
+     -
+     - None. Two history registers feed assertions only and are removed in synthesis.
+   * - Weight store
+     - Scrub pointer
+     - Every item of both banks, each copy of each segment behind its own clock gate
+     -
+   * - MAC array
+     -
+     -
+     - All pipeline registers of both layers and the latents
+   * - Output framer
+     - Buffer pointer, sending flag, word count, frame counter
+     -
+     - Frame lane-error flag, frame buffer, output shift register
+   * - I2C target
+     - Filtered line state, bit and byte state (state, shift register, bit count, pointer, ACK),
+       register file (lane enables, sticky flags, counters and snapshots)
+     -
+     - The first two synchronizer flops, whose single upsets the glitch filter removes
+   * - Fast-command decoder
+     - Sampling flop, shift register, bit position, lock, word count, reset count, pending
+       effects, invalid flag
+     -
+     -
+
+The upset-injection case (``upset_injection`` in ``make test``) flips random copies from the full
+list of ``bae_tmr_copy`` and ``bae_weight_copy`` instances, which a generator takes from the
+elaborated hierarchy, and checks that each flip is corrected within 64 cycles, that every frame
+still matches the model, and that ``UPSETS`` counts the corrections.
