@@ -34,7 +34,10 @@ FORMAL_SIM_ASSERTIONS = $(if $(findstring recovery,$(1)),,+define+BAE_ASSERTIONS
 
 # Names taken apart
 FORMAL_TASK = $(patsubst .%,%,$(suffix $*))
-FORMAL_WORK = $(FORMAL_BUILD)/$(basename $*)_$(FORMAL_TASK)
+# Each task gets a folder of its own, because sby keeps one status database
+# per prefix and tasks of one file running side by side would share it
+FORMAL_TASK_DIR = $(FORMAL_BUILD)/$(basename $*)-$(FORMAL_TASK)
+FORMAL_WORK = $(FORMAL_TASK_DIR)/$(basename $*)_$(FORMAL_TASK)
 FORMAL_BENCH = bae_$(patsubst %_small,%,$(patsubst %_large,%,$(1)))
 
 .PHONY: formal formal-proofs formal-sim $(FORMAL_PROOF_RESULTS) $(FORMAL_SIM_RESULTS)
@@ -43,8 +46,9 @@ FORMAL_BENCH = bae_$(patsubst %_small,%,$(patsubst %_large,%,$(1)))
 # counts, and anything but PASS is a failure.
 $(FORMAL_PROOF_RESULTS): $(FORMAL_BUILD)/results/%:
 	@mkdir -p $(@D)
-	@rm -rf $@ $(FORMAL_WORK)
-	@(cd formal && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$(basename $*) \
+	@rm -rf $@ $(FORMAL_TASK_DIR)
+	@mkdir -p $(FORMAL_TASK_DIR)
+	@(cd formal && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(FORMAL_TASK_DIR))/$(basename $*) \
 	  $(basename $*).sby $(FORMAL_TASK)) > $(FORMAL_WORK).log 2>&1; \
 	status=$$(cut -d ' ' -f 1 $(FORMAL_WORK)/status 2>/dev/null); \
 	if [ "$$status" = PASS ]; then echo pass > $@; echo "pass  $*"; \
