@@ -98,5 +98,5 @@ vote cell's attribute changed); `make synth` has not been rerun since.
 | CI takes about an hour against the aim of ten minutes. | Each mutant rebuilds its testbenches in a fresh copy of the tree, and the top-level suite builds two Verilator testbenches. |
 | `make synth` takes about 90 minutes for the large build. | Most of it is ABC's default script on 800,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`). |
-| `large/i2c_bank_load_fmplus` is not in `make test`. | It takes about 20 minutes; `make test-long` runs it. |
+| `large/i2c_bank_load_fmplus` is not in `make test`. | It takes 25 to 45 minutes; `make test-long` runs it, and it passed on this revision. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
