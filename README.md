@@ -82,8 +82,8 @@ vote cell's attribute changed); `make synth` has not been rerun since.
 | synthesis, large build | 64 MHz, no negative slack | 792,701 cells, 64,324 flops; setup -227.9 ns slow, -90.8 ns fast; hold -0.027 ns fast (before layout, unbuffered nets) | `make synth` |
 | triplicated copies kept by synthesis | every copy | 321 copies small, 366 large, all intact | `make synth` |
 | proofs: voter, sequencer recovery within 16 cycles, fixed latency | pass | 18 proofs and 7 simulation runs pass; all proofs unbounded (induction or PDR), covers to depth 80 | `make formal` |
-| mutants killed | 30 drawn, at most 2 waived | MUTANTS_RESULT | `make mutants` |
-| CI run time | about ten minutes | about an hour: lint to test-top 16 minutes, formal 6, mutants about 35, measured step by step on 8 cores alongside other runs | `make ci` |
+| mutants killed | 30 drawn, at most 2 waived | 28 killed; rows 5 and 28 survive and are waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
+| CI run time | about ten minutes | about 70 minutes: lint to test-top 16 minutes, formal 6, mutants 48, measured step by step on 8 cores alongside other runs | `make ci` |
 
 ## Known issues
 
@@ -95,7 +95,7 @@ vote cell's attribute changed); `make synth` has not been rerun since.
 | Layout (`make pnr`), the netlist test and the start-from-X netlist check are not run. | Release steps; the flow's layout settings in `syn/config.mk` have not been exercised. |
 | The weight-store voter proof covers three segments (bank 0 segment 0, bank 1 segments 10 and 30) with the rest cut. | A proof of the whole store did not finish within several minutes with either engine. The simulation counterpart covers the whole store. |
 | Coverage (lines, branches and cover points) is not measured. | The coverage target is not built yet. |
-| CI takes about an hour against the aim of ten minutes. | Each mutant rebuilds its testbenches in a fresh copy of the tree, and the top-level suite builds two Verilator testbenches. |
+| CI takes about 70 minutes against the aim of ten minutes. | Each mutant rebuilds its testbenches in a fresh copy of the tree, and the top-level suite builds two Verilator testbenches. |
 | `make synth` takes about 90 minutes for the large build. | Most of it is ABC's default script on 800,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`). |
 | `large/i2c_bank_load_fmplus` is not in `make test`. | It takes 25 to 45 minutes; `make test-long` runs it, and it passed on this revision. |
