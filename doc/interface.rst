@@ -118,7 +118,8 @@ Reset
 
 ``rst_ni`` clears the whole block: configuration, both weight banks (every item 0, bank 0 active,
 no swap pending), all counters and sticky flags, lane alignment and the sequencer. Assertion is
-immediate. If ``rst_ni`` is high in cycle *R* for the first time, the internal resets release so
+immediate, and the state of the block is defined only after ``rst_ni`` has been asserted once.
+If ``rst_ni`` is high in cycle *R* for the first time after an assertion, the internal resets release so
 that the first lane word accepted is the one at the port in cycle *R* + 2, and the first
 fast-command bit sampled is the one at the port in cycle *R* + 2. The I2C target ignores the bus
 until the cycle *R* + 2, and a transfer begins only with a START seen after that.
@@ -702,7 +703,10 @@ register at the next clock edge, a weight copy when the scrubber next visits its
 fast-command sampling flop and shift register, the I2C synchronizer outputs after the filter, the
 lane lock state, offset and word count, the sequencer's phase, state, miss count, deskews and
 frame records, the active bank and pending swap, the frame counter and the framer's word count are
-all triplicated. An upset in the synchronizer's first flops is removed by the glitch filter.
+all triplicated. So are the stage control registers (valid, bank, step selects, strobes and clock
+gate enables) that every stage of the frame path reloads in every cycle from the sequencer's view
+of the next cycle. They are self-correcting, counted in ``UPSETS`` like the sequencer's registers,
+and cleared by the frame path's reset. An upset in the synchronizer's first flops is removed by the glitch filter.
 
 The two reset synchronizers are triplicated as well, each copy a chain of two flops, and voted by a
 majority built from fixed cells so that its output cannot glitch. A flip in one of these copies is

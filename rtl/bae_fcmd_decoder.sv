@@ -14,6 +14,7 @@ module bae_fcmd_decoder
     input  logic      rst_ni,
     input  logic      fcmd_i,
     output bae_fcmd_t fcmd_o,
+    output bae_fcmd_t fcmd_next_o,
     output logic      locked_o,
     output logic      invalid_o,
     output logic      upset_o
@@ -216,6 +217,10 @@ module bae_fcmd_decoder
     fcmd_o.reset = reset_count_q != '0;
     fcmd_o.resync = resync_q;
     fcmd_o.frame_zero = frame_zero_q;
+
+    fcmd_next_o = '0;
+    fcmd_next_o.resync = pending_resync_q;
+    fcmd_next_o.frame_zero = pending_frame_zero_q;
   end
 
   assign locked_o = locked_q;
@@ -234,6 +239,9 @@ module bae_fcmd_decoder
   `BAE_ASSERT(a_command_at_word_end, word_command != '0 |-> locked_q && word_end, clk_i, rst_ni)
   `BAE_ASSERT(a_invalid_locked, invalid_o |-> $past(locked_q), clk_i, rst_ni)
   `BAE_ASSERT(a_reset_start, word_command.reset |=> fcmd_o.reset, clk_i, rst_ni)
+
+  `BAE_ASSERT(a_next_effects, 1'b1 |=> fcmd_o.resync == $past(fcmd_next_o.resync)
+                              && fcmd_o.frame_zero == $past(fcmd_next_o.frame_zero), clk_i, rst_ni)
 
   // The word sits in shift_q two cycles after its last bit was at the port
   `BAE_ASSERT(a_resync_delay, fcmd_o.resync == $past(word_command.resync, FCMD_EFFECT_DELAY - 2),

@@ -18,9 +18,11 @@ module bae_sequencer
     // The reset field acts through rst_ni, so it is not read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bae_fcmd_t                    fcmd_i,
+    input  bae_fcmd_t                    fcmd_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         swap_request_i,
     output bae_seq_t                     seq_o,
+    output bae_seq_t                     seq_next_o,
     output logic             [LANES-1:0] deskew_o,
     output logic                         active_bank_o,
     output logic                         swap_pending_o,
@@ -210,6 +212,27 @@ module bae_sequencer
     end
   end
 
+  // View of the next cycle
+  // Stages register their controls from this view, so it carries every
+  // adjustment that the current view makes in the cycle itself. The next
+  // state is always a legal encoding, and the fast-command decoder tells us
+  // the effects due in the next cycle.
+  logic run_next;
+
+  always_comb begin
+    run_next = !fcmd_next_i.resync && (state_d == SEQ_RUN);
+
+    seq_next_o.run = run_next;
+    seq_next_o.phase = fcmd_next_i.resync ? phase_count : phase_d;
+    seq_next_o.records = records_d;
+    for (int n = 0; n < RECORDS; n++) begin
+      seq_next_o.records[n].valid = records_d[n].valid && run_next;
+    end
+    if (seq_next_o.phase == '0 && fcmd_next_i.frame_zero) begin
+      seq_next_o.records[0].frame_zero = 1'b1;
+    end
+  end
+
   // Core registers
   bae_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -396,6 +419,8 @@ module bae_sequencer
   `BAE_ASSERT(a_illegal_state_recovers,
               illegal_state |=> state_q == SEQ_ACQUIRE || (state_q == SEQ_RUN && phase_q == '0),
               clk_i, rst_ni)
+  `BAE_ASSERT(a_next_view_holds, 1'b1 |=> illegal_state || seq_o == $past(seq_next_o), clk_i,
+              rst_ni)
   `BAE_ASSERT(a_resync_ignores_marker,
               1'b1 |=> !fcmd_i.resync || seq_o.phase == $past(phase_count), clk_i, rst_ni)
   `BAE_ASSERT(a_deskew_changes_at_start, deskew_o != $past(deskew_o) |-> seq_o.phase == '0, clk_i,

@@ -5,27 +5,28 @@
 module bae_top
   import bae_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Deserializer
-    input  logic [LANES-1:0][LANE_WORD_W-1:0] lane_word_i,
+    input  logic           [LANES-1:0][LANE_WORD_W-1:0] lane_word_i,
     // Fast commands
-    input  logic                               fcmd_i,
+    input  logic                                        fcmd_i,
     // I2C
-    input  logic                               scl_i,
-    input  logic                               sda_i,
-    output logic                               sda_oe_o,
-    input  logic [6:0]                         i2c_address_i,
+    input  logic                                        scl_i,
+    input  logic                                        sda_i,
+    output logic                                        sda_oe_o,
+    input  logic           [      6:0]                  i2c_address_i,
     // Link serializer
-    output bae_link_word_t                     link_word_o,
-    output logic                               link_sof_o,
-    output logic                               link_valid_o
+    output bae_link_word_t                              link_word_o,
+    output logic                                        link_sof_o,
+    output logic                                        link_valid_o
 );
 
   // Resets
-  logic         cfg_rst_n;
-  logic         core_rst_n;
-  bae_fcmd_t    fcmd;
+  logic      cfg_rst_n;
+  logic      core_rst_n;
+  bae_fcmd_t fcmd;
+  bae_fcmd_t fcmd_next;
 
   bae_reset_sync u_cfg_reset (
       .clk_i  (clk_i),
@@ -42,35 +43,36 @@ module bae_top
   );
 
   // Unit interconnect
-  bae_config_t                    config_q;
-  bae_seq_t                       seq;
-  bae_lane_status_t [LANES-1:0]   lane_status;
-  logic [LANES-1:0]               deskew;
-  bae_bank_t [1:0]                bank;
-  bae_act_t [CHANNELS-1:0]        operand;
-  logic                           frame_lane_error;
-  bae_latent_t [LATENTS-1:0]      latent;
-  bae_item_write_t                item_write;
-  logic                           item_read_bank;
-  bae_item_addr_t                 item_read_addr;
-  bae_item_t                      item_read_data;
-  logic                           swap_request;
-  logic                           active_bank;
-  logic                           swap_pending;
-  logic [1:0]                     bank_in_use;
-  logic                           fcmd_locked;
-  bae_status_t                    status;
-  bae_events_t                    events;
-  logic [LANES-1:0]               lane_error;
-  logic [LANES-1:0]               lane_loss;
-  logic                           fcmd_invalid;
-  logic                           rephase;
-  logic                           capture_upset;
-  logic                           seq_upset;
-  logic                           store_upset;
-  logic                           framer_upset;
-  logic                           i2c_upset;
-  logic                           fcmd_upset;
+  bae_config_t                     config_q;
+  bae_seq_t                        seq;
+  bae_seq_t                        seq_next;
+  bae_lane_status_t [   LANES-1:0] lane_status;
+  logic             [   LANES-1:0] deskew;
+  bae_bank_t        [         1:0] bank;
+  bae_act_t         [CHANNELS-1:0] operand;
+  logic                            frame_lane_error;
+  bae_latent_t      [ LATENTS-1:0] latent;
+  bae_item_write_t                 item_write;
+  logic                            item_read_bank;
+  bae_item_addr_t                  item_read_addr;
+  bae_item_t                       item_read_data;
+  logic                            swap_request;
+  logic                            active_bank;
+  logic                            swap_pending;
+  logic             [         1:0] bank_in_use;
+  logic                            fcmd_locked;
+  bae_status_t                     status;
+  bae_events_t                     events;
+  logic             [   LANES-1:0] lane_error;
+  logic             [   LANES-1:0] lane_loss;
+  logic                            fcmd_invalid;
+  logic                            rephase;
+  logic                            capture_upset;
+  logic                            seq_upset;
+  logic                            store_upset;
+  logic                            framer_upset;
+  logic                            i2c_upset;
+  logic                            fcmd_upset;
 
   bae_input_capture u_input_capture (
       .clk_i             (clk_i),
@@ -95,8 +97,10 @@ module bae_top
       .lane_status_i (lane_status),
       .config_i      (config_q),
       .fcmd_i        (fcmd),
+      .fcmd_next_i   (fcmd_next),
       .swap_request_i(swap_request),
       .seq_o         (seq),
+      .seq_next_o    (seq_next),
       .deskew_o      (deskew),
       .active_bank_o (active_bank),
       .swap_pending_o(swap_pending),
@@ -138,35 +142,35 @@ module bae_top
   );
 
   bae_fcmd_decoder u_fcmd_decoder (
-      .clk_i    (clk_i),
-      .rst_ni   (cfg_rst_n),
-      .fcmd_i   (fcmd_i),
-      .fcmd_o   (fcmd),
-      .locked_o (fcmd_locked),
-      .invalid_o(fcmd_invalid),
-      .upset_o  (fcmd_upset)
+      .clk_i      (clk_i),
+      .rst_ni     (cfg_rst_n),
+      .fcmd_i     (fcmd_i),
+      .fcmd_o     (fcmd),
+      .fcmd_next_o(fcmd_next),
+      .locked_o   (fcmd_locked),
+      .invalid_o  (fcmd_invalid),
+      .upset_o    (fcmd_upset)
   );
 
   // Status and events for the register file
   always_comb begin
-    status              = '0;
-    status.lane_locked  = '0;
+    status             = '0;
+    status.lane_locked = '0;
     for (int l = 0; l < LANES; l++) begin
       status.lane_locked[l] = lane_status[l].locked;
     end
-    status.lane_deskew  = deskew;
-    status.seq_run      = seq.run;
-    status.fcmd_locked  = fcmd_locked;
-    status.active_bank  = active_bank;
+    status.lane_deskew = deskew;
+    status.seq_run = seq.run;
+    status.fcmd_locked = fcmd_locked;
+    status.active_bank = active_bank;
     status.swap_pending = swap_pending;
 
-    events              = '0;
-    events.lane_error   = lane_error;
-    events.lane_loss    = lane_loss;
+    events = '0;
+    events.lane_error = lane_error;
+    events.lane_loss = lane_loss;
     events.fcmd_invalid = fcmd_invalid;
-    events.rephase      = rephase;
-    events.upset        = capture_upset | seq_upset | store_upset | framer_upset | i2c_upset
-                        | fcmd_upset;
+    events.rephase = rephase;
+    events.upset = capture_upset | seq_upset | store_upset | framer_upset | i2c_upset | fcmd_upset;
   end
 
   bae_i2c_target u_i2c_target (
