@@ -11,6 +11,7 @@ rtl/bae_lane_rx.sv
 rtl/bae_input_capture.sv
 rtl/bae_sequencer.sv
 rtl/bae_weight_copy.sv
+rtl/bae_weight_segment.sv
 rtl/bae_weight_store.sv
 rtl/bae_conv_layer.sv
 rtl/bae_dense_layer.sv

@@ -1,14 +1,14 @@
-// One copy of one scrub segment, behind a clock gate of its own. The store
-// builds three of these per segment and each stays a separate hierarchy, so
-// synthesis can merge neither the copies nor their gates. An upset in one
-// gate then leaves at most one stale copy, which the voter outvotes.
+// One copy of one scrub segment, behind a clock gate of its own. The segment
+// builds three of these and each stays a separate hierarchy, so synthesis can
+// merge neither the copies nor their gates. An upset in one gate then leaves
+// at most one stale copy, which the voter outvotes.
 `include "bae_assert.svh"
 
 (* keep_hierarchy *)
 module bae_weight_copy
   import bae_pkg::*;
 #(
-    parameter int unsigned FIRST_ITEM = 0
+    parameter bae_item_t [ITEMS_PER_SEGMENT-1:0] ITEM_MASK = '1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -38,25 +38,13 @@ module bae_weight_copy
     if (!rst_ni) begin
       item_q <= '0;
     end else begin
-      for (int i = 0; i < ITEMS_PER_SEGMENT; i++) begin
-        item_q[i] <= item_mask(bae_item_addr_t'(FIRST_ITEM + i), 8'(d_i[i]));
-      end
+      item_q <= d_i & ITEM_MASK;
     end
   end
 
   assign q_o = item_q;
 
   // Assertions
-  function automatic logic unstored_bits_clear(input bae_item_t [ITEMS_PER_SEGMENT-1:0] items);
-    for (int i = 0; i < ITEMS_PER_SEGMENT; i++) begin
-      if (items[i] != item_mask(bae_item_addr_t'(FIRST_ITEM + i), 8'(items[i]))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  `BAE_ASSERT_INIT(SegmentInAddressRange, FIRST_ITEM + ITEMS_PER_SEGMENT <= 2 ** ITEM_ADDR_W)
-  `BAE_ASSERT(UnstoredBitsClear, unstored_bits_clear(item_q), clk_i, rst_ni)
+  `BAE_ASSERT(UnstoredBitsClear, (item_q & ~ITEM_MASK) == '0, clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,8 @@
-// Two weight banks, every item bit held in three copies with a voter and a
-// mismatch detector. Each bank is cut into 32 scrub segments, and every copy
-// of a segment has a clock gate of its own that opens only when the segment is
-// written or corrected. The scrubber visits segment i of both banks in cycle
-// i mod 32 and rewrites a segment whose copies disagree with the voted value,
-// except for an item written in the same cycle, which takes the new value.
+// Two weight banks, each cut into 32 scrub segments of triplicated items. The
+// scrubber visits segment i of both banks in cycle i mod 32, and a visited
+// segment whose copies disagree is rewritten with the voted value, except for
+// an item written in the same cycle, which takes the new value. Segments differ
+// only in the bits their items store, so few distinct segments are built.
 `include "bae_assert.svh"
 
 module bae_weight_store
@@ -20,7 +19,6 @@ module bae_weight_store
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned COPIES = 3;
   localparam int unsigned SLOTS = SEGMENTS * ITEMS_PER_SEGMENT;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned DECODE_W = ITEM_ADDR_W / 2;
@@ -33,9 +31,14 @@ module bae_weight_store
   logic      [DECODE_LINES-1:0]               write_row;
   logic      [DECODE_LINES-1:0]               write_column;
   bae_item_t [       BANKS-1:0][   SLOTS-1:0] voted;
-  logic      [       BANKS-1:0][SEGMENTS-1:0] segment_written;
-  logic      [       BANKS-1:0][SEGMENTS-1:0] segment_mismatch;
-  logic      [       BANKS-1:0][SEGMENTS-1:0] segment_enable;
+  logic      [       BANKS-1:0][SEGMENTS-1:0] segment_upset;
+
+  // Bits stored by the items of the segment starting at first_item
+  function automatic bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_mask(input int unsigned first_item);
+    for (int i = 0; i < ITEMS_PER_SEGMENT; i++) begin
+      segment_mask[i] = item_mask(bae_item_addr_t'(first_item + i), 8'hFF);
+    end
+  endfunction
 
   // Scrub pointer
   bae_tmr_reg #(
@@ -71,12 +74,9 @@ module bae_weight_store
     for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
       localparam int unsigned FIRST_ITEM = s * ITEMS_PER_SEGMENT;
 
-      bae_item_t [ITEMS_PER_SEGMENT-1:0] copy_q        [COPIES];
-      bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_voted;
-      bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_d;
-      logic      [ITEMS_PER_SEGMENT-1:0] item_written;
+      logic [ITEMS_PER_SEGMENT-1:0] item_written;
 
-      // Write select
+      // Write decode
       for (genvar i = 0; i < ITEMS_PER_SEGMENT; i++) begin : g_item
         localparam int unsigned ITEM = FIRST_ITEM + i;
 
@@ -86,39 +86,24 @@ module bae_weight_store
         end else begin : g_pad
           assign item_written[i] = 1'b0;
         end
-
-        assign segment_d[i] = item_written[i] ? item_write_i.data : segment_voted[i];
       end
 
-      // Voter and mismatch
-      assign segment_voted = (copy_q[0] & copy_q[1]) | (copy_q[1] & copy_q[2])
-                           | (copy_q[2] & copy_q[0]);
-      assign segment_mismatch[b][s] = |((copy_q[0] ^ copy_q[1]) | (copy_q[1] ^ copy_q[2]));
-
-      // Segment clock enable
-      assign segment_written[b][s] = |item_written;
-      assign segment_enable[b][s] = segment_written[b][s]
-                                  || (scrub_visit[s] && segment_mismatch[b][s]);
-
-      // Copies
-      for (genvar c = 0; c < COPIES; c++) begin : g_copy
-        bae_weight_copy #(
-            .FIRST_ITEM(FIRST_ITEM)
-        ) u_copy (
-            .clk_i   (clk_i),
-            .rst_ni  (rst_ni),
-            .enable_i(segment_enable[b][s]),
-            .d_i     (segment_d),
-            .q_o     (copy_q[c])
-        );
-      end
-
-      assign voted[b][FIRST_ITEM+:ITEMS_PER_SEGMENT] = segment_voted;
+      bae_weight_segment #(
+          .ITEM_MASK(segment_mask(FIRST_ITEM))
+      ) u_segment (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .write_i     (item_written),
+          .write_data_i(item_write_i.data),
+          .scrub_i     (scrub_visit[s]),
+          .voted_o     (voted[b][FIRST_ITEM+:ITEMS_PER_SEGMENT]),
+          .upset_o     (segment_upset[b][s])
+      );
     end
   end
 
   // Corrections
-  assign upset_o = |(segment_enable & segment_mismatch) || pointer_upset;
+  assign upset_o = |segment_upset || pointer_upset;
 
   // Readback
   always_comb begin
@@ -153,6 +138,16 @@ module bae_weight_store
   end
 
   // Assertions
+`ifdef BAE_ASSERTIONS_ON
+  logic [BANKS-1:0][SEGMENTS-1:0] segment_written;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_written
+    for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment_written
+      assign segment_written[b][s] = |g_bank[b].g_segment[s].item_written;
+    end
+  end
+`endif
+
   `BAE_ASSERT_INIT(SegmentsHoldBank, SLOTS >= ITEMS)
   `BAE_ASSERT_INIT(PredecodeCoversAddress, 2 * DECODE_W == ITEM_ADDR_W)
   `BAE_ASSERT(WriteHitsOneSegment, $onehot0(segment_written), clk_i, rst_ni)

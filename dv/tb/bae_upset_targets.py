@@ -15,6 +15,7 @@ SEGMENT_MODULE = "bae_weight_copy"
 COPY_INSTANCE = "u_copy"
 COPY_SCOPE = re.compile(r"g_copy\[(\d+)\]$")
 BANK_SCOPE = re.compile(r"g_bank\[(\d+)\]$")
+SEGMENT_SCOPE = re.compile(r"g_segment\[(\d+)\]$")
 CONSTANT = re.compile(r"\d*'s?([hdb])([0-9a-fA-F]+)$")
 BASES = {"h": 16, "d": 10, "b": 2}
 
@@ -110,11 +111,16 @@ def group(found, module_name, describe):
     return groups
 
 
+def scope_index(path, scope, what):
+    found = [int(match.group(1)) for match in map(scope.match, path) if match]
+    if len(found) != 1:
+        raise TargetError(f"cannot tell the {what} of {'.'.join(path)}")
+    return found[0]
+
+
 def segment_detail(path, module):
-    banks = [int(match.group(1)) for match in map(BANK_SCOPE.match, path) if match]
-    if len(banks) != 1:
-        raise TargetError(f"cannot tell the bank of {'.'.join(path)}")
-    return banks[0], parameter(module, "FIRST_ITEM")
+    """Bank and segment of a weight copy, from the store's generate scopes."""
+    return scope_index(path, BANK_SCOPE, "bank"), scope_index(path, SEGMENT_SCOPE, "segment")
 
 
 def case_lines(entries, indent):
@@ -172,9 +178,9 @@ def render(registers, segments, instance, source):
     reads = []
     writes = []
     for index, copies in enumerate(segments.values()):
-        bank, first = copies[0][1]
+        bank, segment = copies[0][1]
         banks.append((index, f"return {bank}"))
-        firsts.append((index, f"return {first}"))
+        firsts.append((index, f"return {segment} * ITEMS_PER_SEGMENT"))
         for copy in range(COPIES):
             path = f"{instance}.{copies[copy][0]}.item_q"
             reads.append((COPIES * index + copy, f"return {path}"))

@@ -60,7 +60,7 @@ module bae_store_tb;
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
       for (genvar c = 0; c < COPIES; c++) begin : g_copy
-        always @(posedge dut.u_weight_store.g_bank[b].g_segment[s].g_copy[c].u_copy.gated_clock) begin
+        always @(posedge dut.u_weight_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.gated_clock) begin
           if (rst_n) gated_edges++;
         end
       end
@@ -354,17 +354,17 @@ module bae_store_tb;
       0: begin
         b = 0;
         s = 3;
-        force dut.u_weight_store.g_bank[0].g_segment[3].g_copy[0].u_copy.enable_i = 1'b0;
+        force dut.u_weight_store.g_bank[0].g_segment[3].u_segment.g_copy[0].u_copy.enable_i = 1'b0;
       end
       1: begin
         b = 1;
         s = 17;
-        force dut.u_weight_store.g_bank[1].g_segment[17].g_copy[1].u_copy.enable_i = 1'b0;
+        force dut.u_weight_store.g_bank[1].g_segment[17].u_segment.g_copy[1].u_copy.enable_i = 1'b0;
       end
       default: begin
         b = 0;
         s = 29;
-        force dut.u_weight_store.g_bank[0].g_segment[29].g_copy[2].u_copy.enable_i = 1'b0;
+        force dut.u_weight_store.g_bank[0].g_segment[29].u_segment.g_copy[2].u_copy.enable_i = 1'b0;
       end
     endcase
 
@@ -375,9 +375,10 @@ module bae_store_tb;
     if (last_upset !== 1'b0) error("write with a stuck gate counted as an upset");
 
     case (copy)
-      0: release dut.u_weight_store.g_bank[0].g_segment[3].g_copy[0].u_copy.enable_i;
-      1: release dut.u_weight_store.g_bank[1].g_segment[17].g_copy[1].u_copy.enable_i;
-      default: release dut.u_weight_store.g_bank[0].g_segment[29].g_copy[2].u_copy.enable_i;
+      0: release dut.u_weight_store.g_bank[0].g_segment[3].u_segment.g_copy[0].u_copy.enable_i;
+      1: release dut.u_weight_store.g_bank[1].g_segment[17].u_segment.g_copy[1].u_copy.enable_i;
+      default:
+      release dut.u_weight_store.g_bank[0].g_segment[29].u_segment.g_copy[2].u_copy.enable_i;
     endcase
     blocked_bank = -1;
     pending.push_back('{bank: b, item: s * ITEMS_PER_SEGMENT + offset, cycle: cycle_count - 1});

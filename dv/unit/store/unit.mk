@@ -2,7 +2,7 @@
 
 STORE_DIR := $(BUILD_DIR)/store
 STORE_SOURCES := rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv \
-  rtl/bae_weight_copy.sv rtl/bae_weight_store.sv dv/tb/bae_store_backdoor.sv \
+  rtl/bae_weight_copy.sv rtl/bae_weight_segment.sv rtl/bae_weight_store.sv dv/tb/bae_store_backdoor.sv \
   dv/unit/store/bae_store_tb.sv
 
 # The backdoor writes the copies' flops, which Verilator reports as MULTIDRIVEN.

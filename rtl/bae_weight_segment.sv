@@ -1,0 +1,59 @@
+// One scrub segment of a weight bank: three copies of its items, each behind
+// a clock gate of its own, read through a majority voter. The segment is
+// clocked when one of its items is written or when the scrubber visits it
+// while any copy disagrees, and every copy then loads the voted items with the
+// written item replaced. ITEM_MASK gives the bits that each item stores.
+`include "bae_assert.svh"
+
+module bae_weight_segment
+  import bae_pkg::*;
+#(
+    parameter bae_item_t [ITEMS_PER_SEGMENT-1:0] ITEM_MASK = '1
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic      [ITEMS_PER_SEGMENT-1:0] write_i,
+    input  bae_item_t                         write_data_i,
+    input  logic                              scrub_i,
+    output bae_item_t [ITEMS_PER_SEGMENT-1:0] voted_o,
+    output logic                              upset_o
+);
+
+  localparam int unsigned COPIES = 3;
+
+  bae_item_t [ITEMS_PER_SEGMENT-1:0] copy_q       [COPIES];
+  bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_d;
+  logic                              mismatch;
+  logic                              clock_enable;
+
+  // Voter and mismatch
+  assign voted_o  = (copy_q[0] & copy_q[1]) | (copy_q[1] & copy_q[2]) | (copy_q[2] & copy_q[0]);
+  assign mismatch = |((copy_q[0] ^ copy_q[1]) | (copy_q[1] ^ copy_q[2]));
+
+  // Write select
+  for (genvar i = 0; i < ITEMS_PER_SEGMENT; i++) begin : g_item
+    assign segment_d[i] = write_i[i] ? write_data_i : voted_o[i];
+  end
+
+  // Segment clock enable
+  assign clock_enable = |write_i || (scrub_i && mismatch);
+  assign upset_o = clock_enable && mismatch;
+
+  // Copies
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    bae_weight_copy #(
+        .ITEM_MASK(ITEM_MASK)
+    ) u_copy (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(clock_enable),
+        .d_i     (segment_d),
+        .q_o     (copy_q[c])
+    );
+  end
+
+  // Assertions
+  `BAE_ASSERT(OneItemWritten, $onehot0(write_i), clk_i, rst_ni)
+  `BAE_ASSERT(VotedItemsStored, (voted_o & ~ITEM_MASK) == '0, clk_i, rst_ni)
+
+endmodule
