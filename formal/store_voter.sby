@@ -1,20 +1,37 @@
 [tasks]
-copy0
-copy1
-copy2
+small_mask0 segment small
+small_mask1 segment small
+small_mask2 segment small
+small_mask3 segment small
+small_mask4 segment small
+large_mask0 segment large
+large_mask1 segment large
+large_mask2 segment large
+small_store store small
+large_store store large
 
 [options]
 mode prove
-depth 2
+depth 1
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-copy0: read_slang -D FORMAL -G UPSET_COPY=0 -f rtl/bae_small.f bae_weight_store_miter.sv --top bae_weight_store_miter
-copy1: read_slang -D FORMAL -G UPSET_COPY=1 -f rtl/bae_small.f bae_weight_store_miter.sv --top bae_weight_store_miter
-copy2: read_slang -D FORMAL -G UPSET_COPY=2 -f rtl/bae_small.f bae_weight_store_miter.sv --top bae_weight_store_miter
+# One segment of each kind, with the number of kinds the build has
+small_mask0: read_slang -D FORMAL -G MASK=0 -G MASKS=5 -f rtl/bae_small.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+small_mask1: read_slang -D FORMAL -G MASK=1 -G MASKS=5 -f rtl/bae_small.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+small_mask2: read_slang -D FORMAL -G MASK=2 -G MASKS=5 -f rtl/bae_small.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+small_mask3: read_slang -D FORMAL -G MASK=3 -G MASKS=5 -f rtl/bae_small.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+small_mask4: read_slang -D FORMAL -G MASK=4 -G MASKS=5 -f rtl/bae_small.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+large_mask0: read_slang -D FORMAL -G MASK=0 -G MASKS=3 -f rtl/bae_large.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+large_mask1: read_slang -D FORMAL -G MASK=1 -G MASKS=3 -f rtl/bae_large.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+large_mask2: read_slang -D FORMAL -G MASK=2 -G MASKS=3 -f rtl/bae_large.f bae_weight_segment_miter.sv --top bae_weight_segment_miter
+
+# Whole stores, with the segment facts assumed
+small_store: read_slang -D FORMAL --blackboxed-module bae_weight_copy -f rtl/bae_small.f bae_weight_store_miter.sv --top bae_weight_store_miter
+large_store: read_slang -D FORMAL --blackboxed-module bae_weight_copy -f rtl/bae_large.f bae_weight_store_miter.sv --top bae_weight_store_miter
 proc
 opt_clean
 
@@ -23,24 +40,19 @@ formalff -declockgate
 opt_clean
 select -assert-none t:$dlatch
 
-# Copies of the unchecked segments, both stores
-select -set checked w:*.g_bank?0?.g_segment?0?.* w:*.g_bank?1?.g_segment?10?.* w:*.g_bank?1?.g_segment?30?.* %u %u
-select -set others w:*.g_copy*.item_q @checked %d
-select -assert-count 366 @others
-cutpoint @others
-
-# Upset copy of the checked segments and of the scrub pointer
-copy0: select -set copy w:*.g_copy?0?.u_copy.*
-copy1: select -set copy w:*.g_copy?1?.u_copy.*
-copy2: select -set copy w:*.g_copy?2?.u_copy.*
-select -set upset w:u_faulty.* @checked %i @copy %i w:*.item_q %i w:u_faulty.u_scrub_pointer.* @copy %i w:*.q_q %i %u
-select -assert-count 4 @upset
-cutpoint @upset
-
-opt_clean
-select -assert-none @others @upset %u %ci1 t:$aldff t:$aldffe t:$adff t:$dff %u %u %u %i
-prep -top bae_weight_store_miter
+# The item copies of both stores are read as black boxes, and the voter and
+# mismatch outputs of every segment become free values in every cycle
+store: select -assert-count 384 t:bae_weight_copy
+store: cutpoint -blackbox
+store: select -set cut w:u_reference.*.u_segment.voted_o w:u_faulty.*.u_segment.voted_o w:*.u_segment.mismatch %u %u
+store: select -assert-count 256 @cut
+store: cutpoint @cut
+store: opt_clean
+store: select -assert-none t:bae_weight_copy
+segment: prep -top bae_weight_segment_miter
+store: prep -top bae_weight_store_miter
 
 [files]
 rtl ../rtl
+bae_weight_segment_miter.sv
 bae_weight_store_miter.sv
