@@ -18,17 +18,11 @@ module bae_weight_copy
 );
 
   logic                              gated_clock;
-  logic                              clock_enable;
   bae_item_t [ITEMS_PER_SEGMENT-1:0] item_q;
-
-  // The gate also opens during reset. In silicon the reset alone clears the
-  // items; the clock lets a simulation that starts with the reset already low
-  // clear them too.
-  assign clock_enable = enable_i || !rst_ni;
 
   bae_clock_gate u_gate (
       .clk_i   (clk_i),
-      .enable_i(clock_enable),
+      .enable_i(enable_i),
       .gclk_o  (gated_clock)
   );
 

@@ -303,9 +303,14 @@ module bae_tb
     // edges, so the length of the first reset sets the scenario's phase.
     first_release = 2 * FCMD_WORD_BITS - fcmd_phase;
 
-    // Asynchronous reset from the first nanosecond
+    // Asynchronous reset from the first nanosecond. The configuration reset
+    // is held released until then, because its synchronizer may start low
+    // from the random state, and Verilator applies an asynchronous reset to
+    // the weight store's gated copies only on its falling edge.
+    force dut.cfg_rst_n = 1'b1;
     #1ns;
     power_up = 1'b0;
+    release dut.cfg_rst_n;
 
     // Bus timing after the master has set its defaults
     if (i2c_timing.size() != 0) begin

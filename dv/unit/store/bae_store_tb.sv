@@ -314,6 +314,8 @@ module bae_store_tb;
     end
   endtask
 
+  // The first call falls at time 2, so even the first reset is an edge of
+  // rst_n and clears the random power-up state through the asynchronous reset
   task automatic reset_store();
     #2 rst_n = 1'b0;
     item_write = '0;
