@@ -5,8 +5,8 @@ Upset protection
 Every flop of Baelo-AE falls in one of three classes. Control and configuration flops are
 triplicated through ``bae_tmr_reg``: three copies in kept hierarchies, a majority voter and a
 mismatch flag, and every copy reloads the voted next state each cycle, so a flipped copy is
-overwritten at the next edge. The weight items are triplicated in ``bae_weight_copy`` segments and
-repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
+overwritten at the next edge. The weight items are held in scrub segments of three
+``bae_weight_copy`` instances each and repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
 that passes through the flop, and the specification says so.
 
 The table below was made by reading each unit's RTL for its registers. ``make synth`` counts the
@@ -57,6 +57,31 @@ triplicated copies in the netlist and fails if any group is short.
        effects, invalid flag
      -
      -
+
+Weight store
+============
+
+Each bank is built from 32 instances of ``bae_weight_segment``. A segment holds its three
+``bae_weight_copy`` instances, the voter, the mismatch detector, the write select and the
+segment's clock enable. Every copy has its own clock gate, which opens only when the segment is
+written or when the scrubber visits it with a mismatch, so an upset in one gate leaves at most one
+copy stale. The store keeps the address decode, the scrub pointer, the readback and the bank
+layout.
+
+A segment is parameterized by ``ITEM_MASK``, the bits that each of its items stores, and not by
+its position. Segments with the same kind of items are therefore the same module. The small build
+has five kinds and the large build three, and every segment of the large build from 1 to 30, for
+example, holds 52 weights. The voter proof takes each kind once (Formal verification, section
+Weight store).
+
+The gates stay closed during reset, and the asynchronous reset alone clears the copies. Verilator
+applies an asynchronous reset only at its falling edge, and an idle segment gets no clock, so a
+simulation must give the store's reset a falling edge after time zero. The store's unit test and
+its formal simulation start with ``rst_ni`` high and drive it low, and the top-level testbench
+holds the configuration reset released until its power-up reset.
+
+Upset injection
+===============
 
 The upset-injection case (``upset_injection`` in ``make test``) flips random copies from the full
 list of ``bae_tmr_copy`` and ``bae_weight_copy`` instances, which a generator takes from the
