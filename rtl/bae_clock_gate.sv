@@ -1,7 +1,6 @@
 // Clock gate wrapper: the IHP latch-based gate cell, or its model in simulation.
-// Users open the gate while their reset is asserted. In silicon the
-// asynchronous reset alone clears the gated flops; the clock lets a
-// simulation that starts with the reset already low clear them as well.
+// The flops behind a gate are cleared by their asynchronous reset alone, so a
+// simulation from a random initial state must give that reset a falling edge.
 module bae_clock_gate (
     input  logic clk_i,
     input  logic enable_i,

@@ -4,14 +4,17 @@
 // counter, latents and CRC-8 in one cycle and park the result in one of three
 // buffer entries, written in turn. The entry due next is always the oldest
 // one, and it is loaded into the output shift register when the frame's
-// record is still valid in the cycle before word 0 is due. A TMR word counter
-// then sends all eight words, so a started frame is never cut short.
+// record is still valid in the cycle before word 0 is due and the sequencer
+// is in RUN in that cycle. A TMR word counter then sends all eight words, so
+// a started frame is never cut short. The stage controls are registered from
+// the sequencer's next view.
 module bae_framer
   import bae_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  bae_seq_t                     seq_i,
+    input  bae_seq_t                     seq_next_i,
+    input  logic                         run_i,
     input  bae_latent_t    [LATENTS-1:0] latent_i,
     input  logic                         frame_lane_error_i,
     output bae_link_word_t               link_word_o,
@@ -29,11 +32,19 @@ module bae_framer
   localparam int unsigned POINTER_W = 2;
   localparam logic [PHASE_W-1:0] LAST_WORD = PHASE_W'(WORDS_PER_FRAME - 1);
 
+  // The load select of the output shift register is split into groups of at
+  // most SELECT_LOADS bits
+  localparam int unsigned SELECT_LOADS = 100;
+  localparam int unsigned SELECT_GROUPS = (FRAME_BITS + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned SELECT_SLICE = (FRAME_BITS + SELECT_GROUPS - 1) / SELECT_GROUPS;
+  localparam int unsigned CONTROL_GROUPS = 4 + BUFFER_ENTRIES + SELECT_GROUPS;
+
   // Schedule, in cycles after the frame's phase 0
   localparam int unsigned LANE_ERROR_CAPTURE = OPERAND_START + WORDS_PER_FRAME - 1;
   localparam int unsigned ASSEMBLY = FRAME_READY - 1;
   localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
   localparam int unsigned SEND_DECISION = WORD0 - 1;
+  localparam logic [PHASE_W-1:0] SEND_PHASE = PHASE_W'(SEND_DECISION % WORDS_PER_FRAME);
 
   // Voted state
   logic [POINTER_W-1:0] pointer_q;
@@ -47,13 +58,19 @@ module bae_framer
   logic [PHASE_W-1:0] word_d;
   logic [COUNTER_W-1:0] counter_d;
 
-  // Assembly
-  logic lane_error_q;
-  logic lane_error_valid;
-  logic lane_error_capture;
-  bae_record_t assembly_record;
+  // Stage controls of this cycle
+  logic flag_capture;
   logic assembly_slot;
   logic frame_write;
+  logic assembly_bank;
+  logic assembly_zero;
+  logic [BUFFER_ENTRIES-1:0] entry_write;
+  logic send;
+  logic [SELECT_GROUPS-1:0] load_select;
+  logic shift_enable;
+
+  // Assembly
+  logic lane_error_q;
   logic [COUNTER_W-1:0] counter_value;
   bae_frame_header_t header;
   logic [BODY_BITS-1:0] body;
@@ -62,45 +79,71 @@ module bae_framer
 
   // Buffer and output
   logic [BUFFER_ENTRIES-1:0][FRAME_BITS-1:0] entry;
-  logic send_valid;
-  logic send_slot;
   logic start;
-  logic shift_enable;
   logic shift_clock;
   logic [FRAME_BITS-1:0] shift_q;
+  logic [FRAME_BITS-1:0] shifted;
   logic [FRAME_BITS-1:0] shift_d;
 
   logic [TMR_REGISTERS-1:0] mismatch;
+  logic [CONTROL_GROUPS-1:0] control_mismatch;
+
+  // Stage decode
+  // Each decode takes a whole view and reads only the fields of its stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic stage_start(input bae_seq_t view, input int unsigned stage);
+    return (stage_step(view, stage) == '0) && stage_record(view, stage).valid;
+  endfunction
+
+  // Slot, write, bank and frame-zero flag of the assembly stage
+  function automatic logic [3:0] assembly_controls(input bae_seq_t view);
+    logic slot;
+    bae_record_t record;
+    slot   = stage_step(view, ASSEMBLY) == '0;
+    record = stage_record(view, ASSEMBLY);
+    return {slot, slot && record.valid, record.bank, record.frame_zero};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane-error flag
   // The flag is taken in the last cycle it is valid, because the next frame's
   // flag replaces it eight cycles later, after this frame has been assembled.
-  assign lane_error_valid   = stage_record(seq_i, LANE_ERROR_CAPTURE).valid;
-  assign lane_error_capture = (stage_step(seq_i, LANE_ERROR_CAPTURE) == '0) && lane_error_valid;
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_start(SEQ_RESET_VIEW, LANE_ERROR_CAPTURE))
+  ) u_flag_strobe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_start(seq_next_i, LANE_ERROR_CAPTURE)),
+      .q_o       (flag_capture),
+      .mismatch_o(control_mismatch[0])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_error_q <= 1'b0;
-    end else if (lane_error_capture) begin
+    end else if (flag_capture) begin
       lane_error_q <= frame_lane_error_i;
     end
   end
 
   // Frame assembly
-  always_comb begin
-    assembly_record = stage_record(seq_i, ASSEMBLY);
-    assembly_slot = (stage_step(seq_i, ASSEMBLY) == '0);
-    frame_write = assembly_slot && assembly_record.valid;
+  bae_tmr_reg #(
+      .WIDTH      (4),
+      .RESET_VALUE(assembly_controls(SEQ_RESET_VIEW))
+  ) u_assembly (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (assembly_controls(seq_next_i)),
+      .q_o       ({assembly_slot, frame_write, assembly_bank, assembly_zero}),
+      .mismatch_o(control_mismatch[1])
+  );
 
-    counter_value = assembly_record.frame_zero ? '0 : counter_q + 1'b1;
+  always_comb begin
+    counter_value = assembly_zero ? '0 : counter_q + 1'b1;
     counter_d = frame_write ? counter_value : counter_q;
 
-    header = '{
-        sync: FRAME_SYNC,
-        bank: assembly_record.bank,
-        lane_error: lane_error_q,
-        reserved: '0
-    };
+    header = '{sync: FRAME_SYNC, bank: assembly_bank, lane_error: lane_error_q, reserved: '0};
     body = {header, counter_value, LATENT_BITS'(0)};
     for (int l = 0; l < LATENTS; l++) begin
       body[(LATENTS-1-l)*LATENT_W+:LATENT_W] = latent_i[l];
@@ -116,7 +159,8 @@ module bae_framer
   // Buffer entries
   // Every frame slot moves the pointer, written or not, so the entry that the
   // pointer names at the send decision holds the frame written two slots
-  // earlier.
+  // earlier. An entry's gate enable is decoded with the pointer of the next
+  // cycle.
   always_comb begin
     pointer_d = pointer_q;
     if (pointer_q >= POINTER_W'(BUFFER_ENTRIES)) begin
@@ -130,9 +174,20 @@ module bae_framer
     logic write_clock;
     logic [FRAME_BITS-1:0] frame_q;
 
+    bae_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(stage_start(SEQ_RESET_VIEW, ASSEMBLY))
+    ) u_gate_enable (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (stage_start(seq_next_i, ASSEMBLY) && (pointer_d == POINTER_W'(i))),
+        .q_o       (entry_write[i]),
+        .mismatch_o(control_mismatch[2+i])
+    );
+
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
-        .enable_i((frame_write && (pointer_q == POINTER_W'(i))) || !rst_ni),
+        .enable_i(entry_write[i]),
         .gclk_o  (write_clock)
     );
 
@@ -144,10 +199,19 @@ module bae_framer
   end
 
   // Send decision and word counter
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_start(SEQ_RESET_VIEW, SEND_DECISION))
+  ) u_send_strobe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_start(seq_next_i, SEND_DECISION)),
+      .q_o       (send),
+      .mismatch_o(control_mismatch[2+BUFFER_ENTRIES])
+  );
+
   always_comb begin
-    send_valid = stage_record(seq_i, SEND_DECISION).valid;
-    send_slot = (stage_step(seq_i, SEND_DECISION) == '0);
-    start = send_slot && send_valid && (!sending_q || word_q == LAST_WORD);
+    start = send && run_i && (!sending_q || word_q == LAST_WORD);
 
     if (start) begin
       sending_d = 1'b1;
@@ -162,12 +226,45 @@ module bae_framer
   end
 
   // Output shift register
-  assign shift_enable = start || (sending_q && word_q != LAST_WORD);
-  assign shift_d = start ? entry[pointer_q] : shift_q << LINK_W;
+  // The gate opens and the entry is loaded at every send decision, also at
+  // one that the RUN flag then stops. Nothing is lost, because at a send
+  // decision no frame is being sent except in its last word, and the link
+  // shows the idle word while sending_q is low.
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_start(SEQ_RESET_VIEW, SEND_DECISION))
+  ) u_shift_gate_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_start(seq_next_i, SEND_DECISION) || (sending_d && word_d != LAST_WORD)),
+      .q_o       (shift_enable),
+      .mismatch_o(control_mismatch[3+BUFFER_ENTRIES])
+  );
+
+  for (genvar g = 0; g < SELECT_GROUPS; g++) begin : g_shift_select
+    bae_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(stage_start(SEQ_RESET_VIEW, SEND_DECISION))
+    ) u_load_select (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (stage_start(seq_next_i, SEND_DECISION)),
+        .q_o       (load_select[g]),
+        .mismatch_o(control_mismatch[4+BUFFER_ENTRIES+g])
+    );
+  end
+
+  assign shifted = shift_q << LINK_W;
+
+  always_comb begin
+    for (int b = 0; b < FRAME_BITS; b++) begin
+      shift_d[b] = load_select[b/SELECT_SLICE] ? entry[pointer_q][b] : shifted[b];
+    end
+  end
 
   bae_clock_gate u_shift_gate (
       .clk_i   (clk_i),
-      .enable_i(shift_enable || !rst_ni),
+      .enable_i(shift_enable),
       .gclk_o  (shift_clock)
   );
 
@@ -220,7 +317,7 @@ module bae_framer
   assign link_word_o = sending_q ? shift_q[FRAME_BITS-1-:LINK_W] : IDLE_WORD;
   assign link_sof_o = sending_q && (word_q == '0);
   assign link_valid_o = sending_q;
-  assign upset_o = |mismatch;
+  assign upset_o = (|mismatch) | (|control_mismatch);
 
   // Assertions
   `BAE_ASSERT_INIT(a_link_words_fill_frame, LINK_W * WORDS_PER_FRAME == FRAME_BITS)
@@ -235,11 +332,15 @@ module bae_framer
   `BAE_ASSERT(a_frame_completes, sending_q && word_q != LAST_WORD |=> sending_q, clk_i, rst_ni)
   `BAE_ASSERT(a_words_in_order,
               sending_q && word_q != LAST_WORD |=> word_q == $past(word_q) + 1'b1, clk_i, rst_ni)
-  `BAE_ASSERT(a_no_overlap, send_slot && send_valid |-> !sending_q || word_q == LAST_WORD, clk_i,
-              rst_ni)
-  `BAE_ASSERT(a_fixed_latency,
-              link_sof_o |-> seq_i.phase == PHASE_W'(WORD0 % WORDS_PER_FRAME) && $past(send_valid),
+  `BAE_ASSERT(a_no_overlap, send |-> !sending_q || word_q == LAST_WORD, clk_i, rst_ni)
+  `BAE_ASSERT(a_start_in_run, start |-> run_i, clk_i, rst_ni)
+  `BAE_ASSERT(a_fixed_latency, link_sof_o |-> $past(send && run_i), clk_i, rst_ni)
+  `BAE_ASSERT(a_send_at_phase, send |-> $past(seq_next_i.phase) == SEND_PHASE, clk_i, rst_ni)
+  `BAE_ASSERT(a_selects_agree, load_select == {SELECT_GROUPS{send}}, clk_i, rst_ni)
+  `BAE_ASSERT(a_entry_write, entry_write == (frame_write ? BUFFER_ENTRIES'(1) << pointer_q : '0),
               clk_i, rst_ni)
+  `BAE_ASSERT(a_shift_enable, shift_enable == (send || (sending_q && word_q != LAST_WORD)), clk_i,
+              rst_ni)
   `BAE_ASSERT(a_idle_between_frames, !link_valid_o |-> link_word_o == IDLE_WORD && !link_sof_o,
               clk_i, rst_ni)
   `BAE_ASSERT(a_pointer_legal, pointer_q < POINTER_W'(BUFFER_ENTRIES), clk_i, rst_ni)

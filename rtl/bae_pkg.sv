@@ -134,6 +134,9 @@ package bae_pkg;
     bae_record_t [RECORDS-1:0] records;
   } bae_seq_t;
 
+  // View in reset: ACQUIRE, phase 0, no valid record
+  localparam bae_seq_t SEQ_RESET_VIEW = '0;
+
   // Schedule, in cycles after the frame's phase 0 (word 0 of the latest lane aligned)
   localparam int unsigned LATENCY = 40;
   localparam int unsigned LAST_WORD_TO_PHASE0 = 5;

@@ -79,7 +79,7 @@ module bae_top
       .rst_ni            (core_rst_n),
       .lane_word_i       (lane_word_i),
       .config_i          (config_q),
-      .seq_i             (seq),
+      .seq_next_i        (seq_next),
       .deskew_i          (deskew),
       .bank_i            (bank),
       .lane_status_o     (lane_status),
@@ -132,7 +132,8 @@ module bae_top
   bae_framer u_framer (
       .clk_i             (clk_i),
       .rst_ni            (core_rst_n),
-      .seq_i             (seq),
+      .seq_next_i        (seq_next),
+      .run_i             (seq.run),
       .latent_i          (latent),
       .frame_lane_error_i(frame_lane_error),
       .link_word_o       (link_word_o),

@@ -4,6 +4,9 @@ module bae_capture_tb;
   import bae_capture_tb_pkg::*;
 
   localparam int unsigned LOCK_TIMEOUT = 3000;
+
+  // Cycles with rst_ni high from a random initial state, before the first reset
+  localparam int unsigned POWER_UP_CYCLES = 4;
   localparam int unsigned SETTLE_CYCLES = 32;
   localparam int unsigned REPORT_LIMIT = 30;
 
@@ -19,10 +22,10 @@ module bae_capture_tb;
 
   // Device under test
   logic                                             clk_i = 1'b0;
-  logic                                             rst_ni = 1'b0;
+  logic                                             rst_ni = 1'b1;
   logic             [   LANES-1:0][LANE_WORD_W-1:0] lane_word;
   bae_config_t                                      config_value;
-  bae_seq_t                                         seq;
+  bae_seq_t                                         seq_next;
   logic             [   LANES-1:0]                  deskew_driven;
   bae_bank_t        [         1:0]                  bank;
   bae_lane_status_t [   LANES-1:0]                  lane_status;
@@ -37,7 +40,7 @@ module bae_capture_tb;
       .rst_ni            (rst_ni),
       .lane_word_i       (lane_word),
       .config_i          (config_value),
-      .seq_i             (seq),
+      .seq_next_i        (seq_next),
       .deskew_i          (deskew_driven),
       .bank_i            (bank),
       .lane_status_o     (lane_status),
@@ -71,11 +74,18 @@ module bae_capture_tb;
   int unsigned reset_cycles_left;
   bit reset_hold;
   bit reset_at_edge;
+  bit powering_up;
+  int unsigned flip_percent;
+  bit upset_expected;
+  int unsigned flips;
   int unsigned release_cycle;
 
-  // Sequencer model and knobs
+  // Sequencer model and knobs. The model runs a cycle ahead, because the
+  // capture registers its controls from the sequencer's view of the next
+  // cycle. phase_now is the phase of the current cycle.
   bit seq_run;
   int unsigned phase;
+  int unsigned phase_now;
   int unsigned misses;
   bae_record_t [RECORDS-1:0] records;
   logic [LANES-1:0] deskew_model;
@@ -174,12 +184,14 @@ module bae_capture_tb;
     bit set_phase;
     bit rephase;
 
+    // The lane status describes the next cycle. It is checked against the
+    // lane model in that cycle.
     start_seen = 0;
     end_seen   = 0;
     for (int l = 0; l < LANES; l++) begin
-      if (enable[l] && model[l].locked) begin
-        if (model[l].word == 0) start_seen = 1;
-        if (model[l].word == WORDS_PER_FRAME - 1) end_seen = 1;
+      if (enable[l] && lane_status[l].locked) begin
+        if (lane_status[l].word == 0) start_seen = 1;
+        if (lane_status[l].word == PHASE_W'(WORDS_PER_FRAME - 1)) end_seen = 1;
       end
     end
     marker = phase_lag ? marker_previous : (start_seen && !end_seen);
@@ -209,13 +221,14 @@ module bae_capture_tb;
       phase  = 0;
       misses = 0;
       for (int l = 0; l < LANES; l++) begin
-        deskew_model[l] = enable[l] && model[l].locked && model[l].word == 1;
+        deskew_model[l] = enable[l] && lane_status[l].locked && lane_status[l].word == 1;
         off_count[l] = 0;
       end
     end else if (seq_run && phase == 0) begin
       for (int l = 0; l < LANES; l++) begin
-        if (enable[l] && model[l].locked &&
-            ((model[l].word == 1 && !deskew_model[l]) || (model[l].word == 0 && deskew_model[l])))
+        if (enable[l] && lane_status[l].locked &&
+            ((lane_status[l].word == 1 && !deskew_model[l]) ||
+             (lane_status[l].word == 0 && deskew_model[l])))
           off_count[l]++;
         else off_count[l] = 0;
         if (off_count[l] == 2) begin
@@ -339,7 +352,8 @@ module bae_capture_tb;
     end
 
     check(lane_error == expected_error, "lane error events differ");
-    check(upset == 1'b0, "upset without injection");
+    check(upset == upset_expected,
+          upset_expected ? "flipped control copy not flagged" : "upset without injection");
 
     if (window_set && cycle >= window_first && cycle <= window_last) begin
       operand_checks++;
@@ -379,6 +393,16 @@ module bae_capture_tb;
   // Every cycle at the falling edge: models first, then the inputs of the
   // cycle, then checks. Scenarios change their knobs after the rising edge.
   always @(negedge clk_i) begin
+    if (powering_up) begin
+      rst_ni = 1'b1;
+      lane_word = $bits(lane_word)'({next_random(), next_random(), next_random()});
+      seq_next = $bits(seq_next)'(next_random());
+    end else begin
+      cycle_step();
+    end
+  end
+
+  task automatic cycle_step();
     cycle++;
 
     for (int l = 0; l < LANES; l++) begin
@@ -407,15 +431,17 @@ module bae_capture_tb;
       end
     end
 
+    // The sequencer model holds the view of this cycle here
     if (reset_at_edge) begin
       sequencer_reset();
       capture_reset();
     end else begin
-      sequencer_step();
       capture_step();
     end
+    phase_now = phase;
+    deskew_driven = deskew_model ^ deskew_invert;
 
-    // Inputs of this cycle
+    // Inputs of this cycle, and the view of the next one
     reset_hold = reset_cycles_left > 0;
     if (reset_hold) reset_cycles_left--;
     rst_ni = !reset_hold;
@@ -428,10 +454,13 @@ module bae_capture_tb;
       end
     end
     config_value.lane_enable = enable;
-    seq.run = seq_run;
-    seq.phase = PHASE_W'(phase);
-    seq.records = records;
-    deskew_driven = deskew_model ^ deskew_invert;
+    sequencer_step();
+    seq_next.run = seq_run;
+    seq_next.phase = PHASE_W'(phase);
+    seq_next.records = records;
+
+    upset_expected = 0;
+    if (!reset_hold && random_below(100) < flip_percent) flip_control();
 
     #1;
     if (!reset_hold) compare();
@@ -442,7 +471,41 @@ module bae_capture_tb;
     enable_previous = enable;
     offset_previous = peek_offset;
     reset_at_edge   = reset_hold;
-  end
+  endtask
+
+  // One flipped copy of a stage control group. The group reloads at the next
+  // edge, so the flip is outvoted for one cycle and flagged in that cycle.
+  `define BAE_FLIP(group, copy, position) \
+    case (copy) \
+      0: dut.group.g_copy[0].u_copy.q_q[(position) % $bits(dut.group.q_o)] ^= 1'b1; \
+      1: dut.group.g_copy[1].u_copy.q_q[(position) % $bits(dut.group.q_o)] ^= 1'b1; \
+      default: dut.group.g_copy[2].u_copy.q_q[(position) % $bits(dut.group.q_o)] ^= 1'b1; \
+    endcase
+
+  function automatic void flip_control();
+    int unsigned group;
+    int unsigned copy;
+    int unsigned position;
+    copy = random_below(3);
+    position = random_below(32);
+    group = random_below(12);
+    case (group)
+      0: `BAE_FLIP(u_word_select, copy, position)
+      1: `BAE_FLIP(u_word_first, copy, position)
+      2: `BAE_FLIP(u_operand_strobe, copy, position)
+      3: `BAE_FLIP(g_operand[0].u_gate_enable, copy, position)
+      4: `BAE_FLIP(g_word[0].u_gate_enable, copy, position)
+      5: `BAE_FLIP(g_word[1].u_gate_enable, copy, position)
+      6: `BAE_FLIP(g_word[2].u_gate_enable, copy, position)
+      7: `BAE_FLIP(g_word[3].u_gate_enable, copy, position)
+      8: `BAE_FLIP(g_word[4].u_gate_enable, copy, position)
+      9: `BAE_FLIP(g_word[5].u_gate_enable, copy, position)
+      10: `BAE_FLIP(g_word[6].u_gate_enable, copy, position)
+      default: `BAE_FLIP(g_word[7].u_gate_enable, copy, position)
+    endcase
+    upset_expected = 1;
+    flips++;
+  endfunction
 
   task automatic run(int unsigned cycles);
     repeat (cycles) @(posedge clk_i);
@@ -493,6 +556,7 @@ module bae_capture_tb;
     bank_toggle_percent = 50;
     clean_hand_check = 0;
     ground_paused = 0;
+    flip_percent = 0;
     reset_cycles_left = 3;
     do run(1); while (reset_cycles_left != 0);
     clear_statistics();
@@ -504,7 +568,7 @@ module bae_capture_tb;
   // Stops after the last cycle of a frame slot, so the next knob change
   // takes effect at phase 0
   task automatic run_to_frame_end();
-    do run(1); while (phase != WORDS_PER_FRAME - 1);
+    do run(1); while (phase_now != WORDS_PER_FRAME - 1);
   endtask
 
   task automatic wait_locked();
@@ -742,11 +806,24 @@ module bae_capture_tb;
     check(saturated > 0, "no saturated activation");
   endtask
 
+  task automatic scenario_control_upsets();
+    for (int l = 0; l < LANES; l++) delay[l] = random_below(MAX_ALIGNED_DELAY + 1);
+    begin_scenario("flipped copies of the stage controls", DATA_RANDOM, 1);
+    settle();
+    flips = 0;
+    flip_percent = 30;
+    run(800);
+    flip_percent = 0;
+    run(2 * WORDS_PER_FRAME);
+    expect_clean(80);
+    check(flips > 150, "too few control flips");
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) random_state = seed * 32'h9E37_79B9 + 1;
     config_value = '0;
-    seq = '0;
+    seq_next = '0;
     deskew_driven = '0;
     lane_word = '0;
     cycle = 0;
@@ -767,6 +844,16 @@ module bae_capture_tb;
     capture_reset();
     clear_statistics();
 
+    // rst_ni starts high and falls only after a few cycles, so that every
+    // flop, gated ones included, sees a falling reset edge
+    $assertoff(0, dut);
+    powering_up = 1;
+    run(POWER_UP_CYCLES);
+    reset_cycles_left = 1;
+    powering_up = 0;
+    @(negedge clk_i);
+    #2 $asserton(0, dut);
+
     scenario_clean_lock();
     scenario_offsets();
     scenario_skew();
@@ -775,6 +862,7 @@ module bae_capture_tb;
     scenario_disabled_lane();
     scenario_traffic();
     scenario_full_scale();
+    scenario_control_upsets();
 
     $display("capture unit test, %0d lanes: %0d checks, %0d errors", LANES, checks, errors);
     if (errors != 0) $fatal(1, "capture unit test failed");
