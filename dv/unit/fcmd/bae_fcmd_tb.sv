@@ -11,6 +11,11 @@ module bae_fcmd_tb;
   // Cycles the lock state may take to follow the word that changes it
   localparam int unsigned LOCK_LATENCY = 4;
 
+  // rst_n stays high after power-up until both reset synchronizers have
+  // released, which a random fast RESET count can delay by up to 17 cycles
+  localparam int unsigned POWER_UP_CYCLES = 4;
+  localparam int unsigned POWER_UP_LIMIT = 40;
+
   localparam logic [WORD_BITS-1:0] CODES[4] = '{
       FCMD_IDLE,
       FCMD_RESET,
@@ -25,6 +30,7 @@ module bae_fcmd_tb;
   logic cfg_rst_n;
   logic core_rst_n;
   bae_fcmd_t fcmd;
+  bae_fcmd_t fcmd_next;
   logic locked;
   logic invalid;
   logic upset;
@@ -62,13 +68,14 @@ module bae_fcmd_tb;
   );
 
   bae_fcmd_decoder u_fcmd_decoder (
-      .clk_i    (clk),
-      .rst_ni   (cfg_rst_n),
-      .fcmd_i   (fcmd_line),
-      .fcmd_o   (fcmd),
-      .locked_o (locked),
-      .invalid_o(invalid),
-      .upset_o  (upset)
+      .clk_i      (clk),
+      .rst_ni     (cfg_rst_n),
+      .fcmd_i     (fcmd_line),
+      .fcmd_o     (fcmd),
+      .fcmd_next_o(fcmd_next),
+      .locked_o   (locked),
+      .invalid_o  (invalid),
+      .upset_o    (upset)
   );
 
   task automatic check(input bit condition, input string message);
@@ -129,9 +136,16 @@ module bae_fcmd_tb;
   int unsigned invalid_expected = 0;
   logic locked_before = 1'b0;
   int unsigned lock_change_cycle = 0;
+  bit checking = 1'b0;
+  bae_fcmd_t fcmd_next_before = '0;
+  logic cfg_rst_n_before = 1'b0;
 
   always @(negedge clk) begin
-    if (cfg_rst_n) begin
+    if (checking && cfg_rst_n) begin
+      if (cfg_rst_n_before && (fcmd.resync != fcmd_next_before.resync ||
+                               fcmd.frame_zero != fcmd_next_before.frame_zero)) begin
+        check(0, "effects differ from the next effects of the cycle before");
+      end
       if (fcmd.resync != expect_resync.exists(cycle)) begin
         check(0, $sformatf("resync is %0b", fcmd.resync));
       end
@@ -152,6 +166,8 @@ module bae_fcmd_tb;
       end
       locked_before = locked;
     end
+    fcmd_next_before = fcmd_next;
+    cfg_rst_n_before = cfg_rst_n;
   end
 
   // Send with expected effect
@@ -341,8 +357,19 @@ module bae_fcmd_tb;
   initial begin
     check_codes();
 
+    // Power-up from a random state, then a reset with a falling edge on
+    // both internal resets
+    $assertoff(0, u_fcmd_decoder);
+    wait_cycles(POWER_UP_CYCLES);
+    for (int unsigned c = POWER_UP_CYCLES; !(cfg_rst_n && core_rst_n); c++) begin
+      if (c == POWER_UP_LIMIT) $fatal(1, "reset synchronizers still held after power-up");
+      wait_cycles(1);
+    end
+    rst_n = 1'b0;
+    #1 $asserton(0, u_fcmd_decoder);
+    checking = 1'b1;
+
     // rst_n high in cycle R, first bit sampled from cycle R + 2
-    #1 rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
     idle_from = cycle + RESET_RELEASE_LAG;

@@ -5,6 +5,7 @@ module bae_sequencer_tb;
   localparam int unsigned SEED = 32'h5e9_1e4c;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned RECOVERY_BOUND = 16;
+  localparam int unsigned POWER_UP_CYCLES = 4;
 
   // Lanes for the three-lane cases, folded onto lane 0 in the small build
   localparam int unsigned MIDDLE_LANE = 1 % LANES;
@@ -30,8 +31,10 @@ module bae_sequencer_tb;
   bae_lane_status_t [LANES-1:0] lane_status;
   bae_config_t config_q;
   bae_fcmd_t fcmd;
+  bae_fcmd_t fcmd_next;
   logic swap_request;
   bae_seq_t seq;
+  bae_seq_t seq_next;
   logic [LANES-1:0] deskew;
   logic active_bank;
   logic swap_pending;
@@ -51,8 +54,10 @@ module bae_sequencer_tb;
       .lane_status_i (lane_status),
       .config_i      (config_q),
       .fcmd_i        (fcmd),
+      .fcmd_next_i   (fcmd_next),
       .swap_request_i(swap_request),
       .seq_o         (seq),
+      .seq_next_o    (seq_next),
       .deskew_o      (deskew),
       .active_bank_o (active_bank),
       .swap_pending_o(swap_pending),
@@ -61,7 +66,13 @@ module bae_sequencer_tb;
       .upset_o       (upset)
   );
 
+  // The next view as it was clocked, for the cycle that it describes
+  bae_seq_t seq_next_clocked;
+
+  always @(posedge clk) seq_next_clocked <= seq_next;
+
   // Stimulus for the coming cycle
+  bit powering_up = 1'b1;
   int cycle = 0;
   int lane_start[LANES];
   bit lane_present[LANES];
@@ -317,6 +328,11 @@ module bae_sequencer_tb;
     expect_true(bank_in_use == model_bank_in_use, $sformatf(
                 "bank in use %b, model %b", bank_in_use, model_bank_in_use));
     expect_true(upset == expect_upset, $sformatf("upset %0b, expected %0b", upset, expect_upset));
+
+    // A deposit, a reset or an illegal state breaks the chain of views
+    if (!(core_reset_next || core_reset_previous || inject_next || dut.illegal_state)) begin
+      expect_true(seq == seq_next_clocked, "view differs from the next view of the cycle before");
+    end
   endtask
 
   // Deposit the injected state into every copy
@@ -425,13 +441,18 @@ module bae_sequencer_tb;
 
   always begin
     @(negedge clk);
-    drive();
-    #1;
-    check();
-    ->cycle_done;
+    if (!powering_up) begin
+      drive();
+      #1;
+      check();
+      ->cycle_done;
+    end
   end
 
+  // The commands of the coming cycle are known here, so the decoder's view of
+  // the next cycle is given now, for the rest of this cycle.
   task automatic step();
+    fcmd_next = '{reset: 1'b0, resync: resync_next, frame_zero: zero_next};
     @(cycle_done);
   endtask
 
@@ -886,9 +907,12 @@ module bae_sequencer_tb;
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    rst_cfg_n = 1'b0;
+    // Both resets start high and fall only after a few cycles, so that every
+    // flop sees a falling reset edge
+    rst_n = 1'b1;
+    rst_cfg_n = 1'b1;
     fcmd = '0;
+    fcmd_next = '0;
     swap_request = 1'b0;
     config_q = '1;
     lane_status = '0;
@@ -896,6 +920,11 @@ module bae_sequencer_tb;
       lane_start[l]   = 0;
       lane_present[l] = 0;
     end
+    $assertoff(0, dut);
+    repeat (POWER_UP_CYCLES) @(posedge clk);
+    powering_up = 1'b0;
+    step();
+    $asserton(0, dut);
 
     test_acquire();
     test_acquire_deskew();
