@@ -113,6 +113,82 @@ module bae_latency_check
 
   assign frames_in_flight = |alive_q[HISTORY-1:1];
 
+  // Stage controls, against the decode of the view of the same cycle
+  localparam int unsigned WORD_START = CAPTURE_START - 1;
+  localparam int unsigned LOAD_START = OPERAND_START - 1;
+  localparam int unsigned FLAG_START = OPERAND_START + WORDS_PER_FRAME - 1;
+  localparam int unsigned ASSEMBLY_START = FRAME_READY - 1;
+  localparam int unsigned SEND_START = OUTPUT_START - 1;
+
+  function automatic logic stage_start(input bae_seq_t view, input int unsigned start);
+    return (stage_step(view, start) == '0) && stage_record(view, start).valid;
+  endfunction
+
+  bae_seq_t                            view;
+  logic        [          PHASE_W-1:0] word_step;
+  bae_record_t                         word_record;
+  bae_record_t                         assembly_record;
+  logic        [2*WORDS_PER_FRAME-1:0] select_expected;
+  logic        [  WORDS_PER_FRAME-1:0] slot_enable;
+  logic        [  WORDS_PER_FRAME-1:0] slot_expected;
+  logic                                load_expected;
+  logic        [                  3:0] assembly;
+  logic        [                  3:0] assembly_expected;
+  logic                                send_expected;
+  logic                                sending_on;
+  int unsigned                         entry_expected;
+  logic                                shift_expected;
+  logic                                capture_follows;
+  logic                                framer_follows;
+  logic                                start_in_run;
+
+  assign view = u_top.seq;
+
+  for (genvar w = 0; w < WORDS_PER_FRAME; w++) begin : g_slot
+    assign slot_enable[w]   = u_top.u_input_capture.g_word[w].slot_enable;
+    assign slot_expected[w] = word_record.valid && word_step == PHASE_W'(w);
+  end
+
+  always_comb begin
+    word_step = stage_step(view, WORD_START);
+    word_record = stage_record(view, WORD_START);
+    select_expected = '0;
+    select_expected[{word_record.bank, word_step}] = 1'b1;
+    load_expected = stage_start(view, LOAD_START);
+
+    capture_follows = u_top.u_input_capture.shift_select == select_expected;
+    capture_follows &= u_top.u_input_capture.first_word == (word_step == '0);
+    capture_follows &= slot_enable == slot_expected;
+    capture_follows &= u_top.u_input_capture.load_strobe == load_expected;
+    capture_follows &= u_top.u_input_capture.operand_enable == {LANES{load_expected}};
+
+    // Slot, write, bank and frame-zero flag of the assembly stage
+    assembly_record = stage_record(view, ASSEMBLY_START);
+    assembly = {
+      u_top.u_framer.assembly_slot,
+      u_top.u_framer.frame_write,
+      u_top.u_framer.assembly_bank,
+      u_top.u_framer.assembly_zero
+    };
+    assembly_expected[3] = stage_step(view, ASSEMBLY_START) == '0;
+    assembly_expected[2] = assembly_expected[3] && assembly_record.valid;
+    assembly_expected[1] = assembly_record.bank;
+    assembly_expected[0] = assembly_record.frame_zero;
+    send_expected = stage_start(view, SEND_START);
+    sending_on = u_top.u_framer.sending_q && u_top.u_framer.word_q != LAST_PHASE;
+    shift_expected = send_expected || sending_on;
+
+    framer_follows = u_top.u_framer.flag_capture == stage_start(view, FLAG_START);
+    framer_follows &= assembly == assembly_expected;
+    entry_expected = assembly_expected[2] ? 1 << u_top.u_framer.pointer_q : 0;
+    framer_follows &= u_top.u_framer.entry_write == entry_expected;
+    framer_follows &= u_top.u_framer.send == send_expected;
+    framer_follows &= u_top.u_framer.load_select == (send_expected ? '1 : '0);
+    framer_follows &= u_top.u_framer.shift_enable == shift_expected;
+
+    start_in_run = !u_top.u_framer.start || view.run;
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle, and the history starts empty
   logic started_q = 1'b0;
@@ -139,6 +215,9 @@ module bae_latency_check
     if (aligned_known) begin
       a_aligned_word_timing : assert (aligned == aligned_expected);
     end
+    a_capture_controls : assert (capture_follows);
+    a_framer_controls : assert (framer_follows);
+    a_start_in_run : assert (start_in_run);
   end
 
   // Each way of losing a frame is reachable
@@ -183,6 +262,14 @@ module bae_latency_check
   a_aligned_word_timing :
   assert property (@(posedge clk_i) disable iff (!checking)
       aligned_known |-> aligned == aligned_expected);
+
+  // Stage controls
+  a_capture_controls :
+  assert property (@(posedge clk_i) disable iff (!checking) capture_follows);
+  a_framer_controls :
+  assert property (@(posedge clk_i) disable iff (!checking) framer_follows);
+  a_start_in_run :
+  assert property (@(posedge clk_i) disable iff (!checking) u_top.u_framer.start |-> view.run);
 `endif
 
 endmodule

@@ -8,12 +8,14 @@ module bae_sequencer_miter
     input bae_lane_status_t [LANES-1:0] lane_status_i,
     input bae_config_t                  config_i,
     input bae_fcmd_t                    fcmd_i,
+    input bae_fcmd_t                    fcmd_next_i,
     input logic                         swap_request_i
 );
 
   // Outputs of one instance, upset_o left out
   typedef struct packed {
     bae_seq_t         seq;
+    bae_seq_t         seq_next;
     logic [LANES-1:0] deskew;
     logic             active_bank;
     logic             swap_pending;
@@ -33,8 +35,10 @@ module bae_sequencer_miter
       .lane_status_i (lane_status_i),
       .config_i      (config_i),
       .fcmd_i        (fcmd_i),
+      .fcmd_next_i   (fcmd_next_i),
       .swap_request_i(swap_request_i),
       .seq_o         (reference.seq),
+      .seq_next_o    (reference.seq_next),
       .deskew_o      (reference.deskew),
       .active_bank_o (reference.active_bank),
       .swap_pending_o(reference.swap_pending),
@@ -50,8 +54,10 @@ module bae_sequencer_miter
       .lane_status_i (lane_status_i),
       .config_i      (config_i),
       .fcmd_i        (fcmd_i),
+      .fcmd_next_i   (fcmd_next_i),
       .swap_request_i(swap_request_i),
       .seq_o         (faulty.seq),
+      .seq_next_o    (faulty.seq_next),
       .deskew_o      (faulty.deskew),
       .active_bank_o (faulty.active_bank),
       .swap_pending_o(faulty.swap_pending),

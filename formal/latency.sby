@@ -31,8 +31,8 @@ select -assert-none t:$dlatch
 # The lane timing is a separate proof, because it slows the frame proof down
 frames: select -assert-count 1 */a_aligned_word_timing
 frames: chformal -remove */a_aligned_word_timing
-lane: select -assert-count 2 */a_first_word_latency */a_frame_words
-lane: chformal -assert -remove */a_first_word_latency */a_frame_words
+lane: select -assert-count 5 */a_first_word_latency */a_frame_words */a_capture_controls */a_framer_controls */a_start_in_run
+lane: chformal -assert -remove */a_first_word_latency */a_frame_words */a_capture_controls */a_framer_controls */a_start_in_run
 prep -top bae_latency_check
 
 [files]

@@ -5,6 +5,11 @@ module bae_latency_check_tb;
   localparam int unsigned CYCLES = 12000;
   localparam int unsigned WARM_UP = 4;
 
+  // rst_n stays high after power-up until both reset synchronizers have
+  // released, which a random fast RESET count can delay by up to 17 cycles
+  localparam int unsigned POWER_UP_CYCLES = 4;
+  localparam int unsigned POWER_UP_LIMIT = 40;
+
   logic                              clk = 1'b0;
   logic                              rst_n = 1'b1;
   logic [LANES-1:0][LANE_WORD_W-1:0] lane_word;
@@ -102,9 +107,22 @@ module bae_latency_check_tb;
   end
 
   initial begin
-    // A real reset edge clears the random power-up state before the first clock
-    #1;
-    rst_n = 1'b0;
+    int unsigned waited;
+
+    // Power-up from a random state, then a reset with a falling edge on both
+    // internal resets
+    $assertoff(0, u_check);
+    lane_word = '0;
+    u_check.checking = 1'b0;
+    repeat (POWER_UP_CYCLES) @(posedge clk);
+    waited = POWER_UP_CYCLES;
+    while (!(u_check.u_top.cfg_rst_n && u_check.u_top.core_rst_n)) begin
+      if (waited == POWER_UP_LIMIT) $fatal(1, "reset synchronizers still held after power-up");
+      @(posedge clk);
+      waited++;
+    end
+    #1 rst_n = 1'b0;
+    #1 $asserton(0, u_check);
 
     first_words = 0;
     resync_drops = 0;

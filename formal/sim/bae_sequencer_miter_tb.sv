@@ -4,17 +4,20 @@ module bae_sequencer_miter_tb;
 
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned COPY_CYCLES = 1000;
+  localparam int unsigned POWER_UP_CYCLES = 4;
 
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b1;
   logic                         rst_cfg_n = 1'b1;
+  logic                         powering_up = 1'b1;
   bae_lane_status_t [LANES-1:0] lane_status;
   bae_config_t                  config_value;
   bae_fcmd_t                    fcmd;
+  bae_fcmd_t                    fcmd_next;
   logic                         swap_request;
   int unsigned                  upset_copy;
   int unsigned                  slot;
-  int unsigned                  lane_offset      [LANES];
+  int unsigned                  lane_offset        [LANES];
   int unsigned                  rephases;
   int unsigned                  frames;
   int unsigned                  upsets_seen;
@@ -26,6 +29,7 @@ module bae_sequencer_miter_tb;
       .lane_status_i (lane_status),
       .config_i      (config_value),
       .fcmd_i        (fcmd),
+      .fcmd_next_i   (fcmd_next),
       .swap_request_i(swap_request)
   );
 
@@ -43,18 +47,20 @@ module bae_sequencer_miter_tb;
     endcase
 
   always @(negedge clk) begin
-    `BAE_UPSET(u_state)
-    `BAE_UPSET(u_phase)
-    `BAE_UPSET(u_phase_counted)
-    `BAE_UPSET(u_miss)
-    `BAE_UPSET(u_records)
-    `BAE_UPSET(u_deskew)
-    `BAE_UPSET(u_deskew_previous)
-    `BAE_UPSET(u_drift_seen)
-    `BAE_UPSET(u_zero_pending)
-    `BAE_UPSET(u_rephase)
-    `BAE_UPSET(u_active_bank)
-    `BAE_UPSET(u_swap_pending)
+    if (!powering_up) begin
+      `BAE_UPSET(u_state)
+      `BAE_UPSET(u_phase)
+      `BAE_UPSET(u_phase_counted)
+      `BAE_UPSET(u_miss)
+      `BAE_UPSET(u_records)
+      `BAE_UPSET(u_deskew)
+      `BAE_UPSET(u_deskew_previous)
+      `BAE_UPSET(u_drift_seen)
+      `BAE_UPSET(u_zero_pending)
+      `BAE_UPSET(u_rephase)
+      `BAE_UPSET(u_active_bank)
+      `BAE_UPSET(u_swap_pending)
+    end
   end
 
   // Lanes that mostly keep their word count, with an occasional jump
@@ -78,10 +84,15 @@ module bae_sequencer_miter_tb;
   end
 
   initial begin
-    // A real reset edge clears the random power-up state before the first clock
+    // Power-up from a random state with both resets high. They fall only
+    // after a few cycles, so that every flop sees a falling reset edge.
+    $assertoff(0, u_check);
+    repeat (POWER_UP_CYCLES) @(posedge clk);
     #1;
     rst_n = 1'b0;
     rst_cfg_n = 1'b0;
+    powering_up = 1'b0;
+    #1 $asserton(0, u_check);
 
     upset_copy = 0;
     slot = 0;
@@ -91,6 +102,7 @@ module bae_sequencer_miter_tb;
     config_value = '0;
     config_value.lane_enable = '1;
     fcmd = '0;
+    fcmd_next = '0;
     swap_request = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       lane_offset[l] = 0;
@@ -110,8 +122,9 @@ module bae_sequencer_miter_tb;
       if ($urandom_range(99) == 0) begin
         config_value.lane_enable = LANES'($urandom);
       end
-      fcmd.resync = ($urandom_range(299) == 0);
-      fcmd.frame_zero = ($urandom_range(99) == 0);
+      fcmd = fcmd_next;
+      fcmd_next.resync = ($urandom_range(299) == 0);
+      fcmd_next.frame_zero = ($urandom_range(99) == 0);
       swap_request = ($urandom_range(49) == 0);
     end
 

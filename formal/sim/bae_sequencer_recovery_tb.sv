@@ -1,4 +1,4 @@
-// Random test of sequencer recovery from scrambled states
+// Random test of sequencer and stage control recovery from scrambled states
 module bae_sequencer_recovery_tb;
   import bae_pkg::*;
 
@@ -29,13 +29,11 @@ module bae_sequencer_recovery_tb;
   always #5 clk = !clk;
 
   // Every copy of a voted register gets a value of its own
-  `define BAE_SCRAMBLE(register) \
-    u_check.u_dut.register.g_copy[0].u_copy.q_q = \
-        $bits(u_check.u_dut.register.q_o)'({$urandom, $urandom}); \
-    u_check.u_dut.register.g_copy[1].u_copy.q_q = \
-        $bits(u_check.u_dut.register.q_o)'({$urandom, $urandom}); \
-    u_check.u_dut.register.g_copy[2].u_copy.q_q = \
-        $bits(u_check.u_dut.register.q_o)'({$urandom, $urandom});
+  `define BAE_SCRAMBLE_AT(register) \
+    register.g_copy[0].u_copy.q_q = $bits(register.q_o)'({$urandom, $urandom}); \
+    register.g_copy[1].u_copy.q_q = $bits(register.q_o)'({$urandom, $urandom}); \
+    register.g_copy[2].u_copy.q_q = $bits(register.q_o)'({$urandom, $urandom});
+  `define BAE_SCRAMBLE(register) `BAE_SCRAMBLE_AT(u_check.u_dut.register)
 
   task automatic scramble();
     `BAE_SCRAMBLE(u_state)
@@ -51,6 +49,38 @@ module bae_sequencer_recovery_tb;
     `BAE_SCRAMBLE(u_active_bank)
     `BAE_SCRAMBLE(u_swap_pending)
     u_check.slot_q = PHASE_W'($urandom);
+    u_check.frame_zero_q = 1'($urandom);
+
+    // Stage controls and the framer's own state
+    `BAE_SCRAMBLE_AT(u_check.u_capture.u_word_select)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.u_word_first)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.u_operand_strobe)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[0].u_gate_enable)
+`ifndef BAE_SMALL
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[1].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[2].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.g_shift_select[1].u_load_select)
+`endif
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[0].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[1].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[2].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[3].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[4].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[5].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[6].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[7].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_flag_strobe)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_assembly)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[0].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[1].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[2].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_send_strobe)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_shift_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.g_shift_select[0].u_load_select)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_pointer)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_sending)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_word)
+    `BAE_SCRAMBLE_AT(u_check.u_framer.u_counter)
 
     // At least one live lane is the latest
     lane_enable = LANES'($urandom);
@@ -83,7 +113,8 @@ module bae_sequencer_recovery_tb;
     for (int cycle = 0; cycle < CYCLES;) begin
       int unsigned gap;
 
-      @(negedge clk);
+      // The first scramble replaces the power-up state before the first edge
+      if (cycle != 0) @(negedge clk);
       scramble();
       u_check.restart = 1'b1;
       restarts++;
