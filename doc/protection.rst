@@ -9,6 +9,10 @@ overwritten at the next edge. The weight items are triplicated in ``bae_weight_c
 repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
 that passes through the flop, and the specification says so.
 
+The stage control registers are triplicated the same way but take no feedback from their own
+output. They reload every cycle from the decode of the sequencer's view of the next cycle, which
+overwrites a flipped copy just as well. Their groups are listed in the Stage control document.
+
 The table below was made by reading each unit's RTL for its registers. ``make synth`` counts the
 triplicated copies in the netlist and fails if any group is short.
 
@@ -26,7 +30,9 @@ triplicated copies in the netlist and fails if any group is short.
      -
    * - Input capture
      - Per lane: lock state, offset, hunt run, word count, skip flag, bad-header and bad-frame
-       counts, frame-bad flag. Per frame: sampled lane enables and good flags.
+       counts, frame-bad flag. Per frame: sampled lane enables and good flags. Stage controls:
+       calibration shift select, first-word strobe, operand load strobe, and the gate enable of
+       every capture slot and of every lane's operand register.
      -
      - Raw and previous raw word, aligned word, deskew delay word, capture slots, operand register,
        frame lane-error flag
@@ -44,7 +50,9 @@ triplicated copies in the netlist and fails if any group is short.
      -
      - All pipeline registers of both layers and the latents
    * - Output framer
-     - Buffer pointer, sending flag, word count, frame counter
+     - Buffer pointer, sending flag, word count, frame counter. Stage controls: lane-error flag
+       strobe, assembly slot, write, bank and frame-zero flag, send strobe, shift register load
+       selects, and the gate enable of every buffer entry and of the shift register.
      -
      - Frame lane-error flag, frame buffer, output shift register
    * - I2C target

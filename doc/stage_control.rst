@@ -68,6 +68,90 @@ it is wrong, and the mismatch counts in ``UPSETS`` like that of any other self-c
 register. The decode that feeds the groups reads the sequencer's voted next state, so a flip in a
 sequencer copy never reaches a stage control either.
 
+Groups of input capture and framer
+==================================
+
+The groups below sit in ``bae_input_capture`` and ``bae_framer``, next to the logic they drive.
+Each is one ``bae_tmr_reg``, and its instance path names the unit, the stage and the group. For
+example, ``u_input_capture.g_word[3].u_gate_enable`` holds the clock gate enable of capture slot
+3, and ``u_framer.g_shift_select[1].u_load_select`` holds the load select of the upper half of
+the output shift register. The start of a stage is given in cycles after its frame's phase 0,
+and the loads are those of one bit, counted in the RTL for the large and the small build.
+
+.. list-table:: Input capture
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Group
+     - Bits
+     - Decoded from the view
+     - Loads of one bit (large / small)
+   * - ``u_word_select``
+     - 16
+     - One line per bank and step of the word stage (start 0)
+     - 18 / 6 inputs of the calibration shift multiplexers
+   * - ``u_word_first``
+     - 1
+     - Step 0 of the word stage
+     - 6 / 2 header check multiplexers
+   * - ``g_word[w].u_gate_enable``, *w* = 0 to 7
+     - 1
+     - Step *w* of the word stage, frame valid
+     - Clock gate of capture slot *w*, 48 / 16 flops
+   * - ``u_operand_strobe``
+     - 1
+     - Step 0 of the operand load (start 8), frame valid
+     - 3 / 1 lane-error events and the enable of the frame's lane-error flag
+   * - ``g_operand[l].u_gate_enable``, one per lane
+     - 1
+     - As ``u_operand_strobe``
+     - Clock gate of the operands of lane *l*, 128 flops
+
+.. list-table:: Output framer
+   :header-rows: 1
+   :widths: 28 8 32 32
+
+   * - Group
+     - Bits
+     - Decoded from the view
+     - Loads of one bit (large / small)
+   * - ``u_flag_strobe``
+     - 1
+     - Step 0 of the lane-error flag capture (start 16), frame valid
+     - Enable of the flag flop
+   * - ``u_assembly``
+     - 4
+     - Slot (step 0), write (step 0 and valid), bank and frame-zero flag of the assembly (start 23)
+     - Buffer pointer, the 16 multiplexers of the frame counter for write and for frame-zero,
+       header bank bit
+   * - ``g_entry[i].u_gate_enable``, *i* = 0 to 2
+     - 1
+     - Write of the assembly, and buffer pointer *i* in the next cycle
+     - Clock gate of buffer entry *i*, 160 / 96 flops
+   * - ``u_send_strobe``
+     - 1
+     - Step 0 of the send decision (start 44), frame valid
+     - Start of the word counter, together with ``seq.run``
+   * - ``g_shift_select[g].u_load_select``, 2 / 1 groups
+     - 1
+     - As ``u_send_strobe``
+     - 80 / 96 load multiplexers of the output shift register
+   * - ``u_shift_gate_enable``
+     - 1
+     - Send decision, or a frame being sent and not in its last word
+     - Clock gate of the output shift register, 160 / 96 flops
+
+In the large build input capture holds 14 groups (29 bits) and the framer 9 groups (12 bits). In
+the small build they hold 12 groups (27 bits) and 8 groups (11 bits). The calibration shift is
+picked by an AND-OR of the 16 select lines, and the operand register is split into one gated
+group per lane, so no gate drives more than 160 flops.
+
+The framer starts a frame when the send strobe is set, ``seq.run`` of the current view is 1, and
+the previous frame is in its last word or done. ``seq.run`` comes from the sequencer's voted state
+in the same cycle and drives this one gate only. The shift register's gate enable and load selects
+do not wait for it. At a send decision that ``seq.run`` stops, the register loads the entry, but
+no frame is started and the link stays idle.
+
 Reset
 =====
 
@@ -76,12 +160,16 @@ clear them. Their reset value is the decode of the sequencer's reset view: phase
 valid record. In the first cycle after a reset every stage therefore sees exactly what it saw
 before this change.
 
-Clock gates no longer open while their reset is asserted. The asynchronous reset alone clears the
+Clock gates do not open while their reset is asserted, and the asynchronous reset alone clears the
 gated flops. In simulation from a random initial state the internal resets may already start low
 and then never fall, so a testbench holds ``rst_ni`` high for a few cycles after time zero, until
 the reset synchronizers have released, and only then asserts it. Every internal reset then has a
-falling edge and clears every flop. Flops whose value must be known as soon as reset ends, such as
-the link output, are reset directly.
+falling edge and clears every flop. The unit testbenches of the sequencer, input capture and
+fast-command decoder and the formal simulations do this, with the RTL assertions switched off
+until the reset is asserted. Flops whose value must be known as soon as reset ends are reset
+directly and sit behind no gate. The link output is the idle word while the framer's voted
+``sending_q`` is 0, so ``link_word_o``, ``link_sof_o`` and ``link_valid_o`` are known from the
+first cycle after reset, whatever the output shift register, which has no reset, holds.
 
 Cases at the edges
 ==================
@@ -112,5 +200,26 @@ Illegal sequencer encoding
    reaches the link: the framer starts a frame only while the sequencer's current view is in RUN,
    a single load taken from the voted state in the same cycle. An illegal encoding therefore drops
    the frame due next, exactly as the specification gives. From an arbitrary start state the stage
-   controls are themselves arbitrary in cycle 0 and follow the sequencer's next view from cycle 1,
-   so the 16-cycle recovery bound is unchanged.
+   controls are arbitrary in the first cycle, like the sequencer's own registers, and equal the
+   decode of the sequencer's view from the next cycle on, so the 16-cycle recovery bound is
+   unchanged.
+
+Verification
+============
+
+The stage controls are checked against the decode of the current view, as the stages made it
+before this change:
+
+* The latency proof (``latency.frames`` in ``make formal``) asserts in every cycle from reset that
+  every group of input capture and framer equals that decode and that no frame starts outside
+  RUN. The top level runs with free lanes, fast commands and ``rst_ni``.
+* The recovery proof (``recovery.small_prove`` and ``recovery.large_prove``) starts input
+  capture and framer beside the sequencer with every copy free. It asserts that no frame starts
+  outside RUN in any cycle, and that every group equals the decode from the second cycle on.
+* The sequencer voter proof compares ``seq_next_o`` too, so a flipped sequencer copy never
+  reaches the next view.
+* The input capture unit test flips single copies of its groups in traffic and checks the
+  operands and the ``upset_o`` flag.
+
+The same properties run as concurrent assertions in the Verilator simulations of the latency and
+recovery harnesses.
