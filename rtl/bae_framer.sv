@@ -44,7 +44,6 @@ module bae_framer
   localparam int unsigned ASSEMBLY = FRAME_READY - 1;
   localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
   localparam int unsigned SEND_DECISION = WORD0 - 1;
-  localparam logic [PHASE_W-1:0] SEND_PHASE = PHASE_W'(SEND_DECISION % WORDS_PER_FRAME);
 
   // Voted state
   logic [POINTER_W-1:0] pointer_q;
@@ -320,6 +319,10 @@ module bae_framer
   assign upset_o = (|mismatch) | (|control_mismatch);
 
   // Assertions
+`ifdef BAE_ASSERTIONS_ON
+  localparam logic [PHASE_W-1:0] SEND_PHASE = PHASE_W'(SEND_DECISION % WORDS_PER_FRAME);
+`endif
+
   `BAE_ASSERT_INIT(a_link_words_fill_frame, LINK_W * WORDS_PER_FRAME == FRAME_BITS)
   `BAE_ASSERT_INIT(a_word0_at_output_start, WORD0 == OUTPUT_START)
   `BAE_ASSERT_INIT(a_latents_before_assembly, LATENT_READY == ASSEMBLY)
