@@ -135,7 +135,7 @@ module bae_conv_layer
         assign active = issue_valid && nonzero;
         assign multiplicand = active ? activation : '0;
         assign weight = active ? weight_row[t] : '0;
-        assign product[j][t] = active ? bae_product_t'(multiplicand) * bae_product_t'(weight) : '0;
+        assign product[j][t] = active ? $signed({1'b0, multiplicand}) * weight : bae_product_t'(0);
 
         `BAE_ASSERT(a_operands_held,
                     (!nonzero && $past(!nonzero)) |-> $stable({multiplicand, weight}), clk_i,

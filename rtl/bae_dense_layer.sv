@@ -119,8 +119,9 @@ module bae_dense_layer
       bae_weight_t weight;
 
       assign weight = active[j] ? weight_row[l][j] : '0;
-      assign product[l][j] = active[j]
-          ? bae_product_t'(multiplicand[j]) * bae_product_t'(weight) : '0;
+      assign product[l][j] = active[j] ? $signed(
+          {1'b0, multiplicand[j]}
+      ) * weight : bae_product_t'(0);
 
       `BAE_ASSERT(a_operands_held,
                   (!nonzero_i[j] && $past(!nonzero_i[j])) |-> $stable({multiplicand[j], weight}),
