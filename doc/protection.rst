@@ -40,9 +40,11 @@ triplicated copies in the netlist and fails if any group is short.
      - Every item of both banks, each copy of each segment behind its own clock gate
      -
    * - MAC array
+     - Stage controls of both layers: weight-row and operand selects, issue valid, clock-gate
+       enables, accumulator restart, latent load, requantization banks
      -
-     -
-     - All pipeline registers of both layers and the latents
+     - All pipeline registers of both layers and the latents. A register that holds the
+       sequencer's current view for the assertions is built only with assertions on.
    * - Output framer
      - Buffer pointer, sending flag, word count, frame counter
      -

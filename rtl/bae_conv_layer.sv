@@ -4,8 +4,9 @@
 // frame, and each cycle the layer computes the P conv outputs of one filter, so a slot reads a
 // fixed channel (one of two in the small build) while its weight follows the filter. Slots that
 // only ever read the padding are not built, and a slot whose activation is zero, or whose frame is
-// not valid, holds both operands at zero. The three pipeline stages sit behind clock gates that
-// open for valid frames only.
+// not valid, holds both operands at zero. Every control is decoded from the sequencer's next view
+// and sits one cycle later in a triplicated register beside its loads, and each pipeline register
+// group sits behind a clock gate of its own that opens for valid frames only.
 module bae_conv_layer
   import bae_pkg::*;
 (
@@ -13,26 +14,36 @@ module bae_conv_layer
     input logic rst_ni,
     // Only the phase and the bank and valid bits of a few records are read
     // verilator lint_off UNUSEDSIGNAL
-    input bae_seq_t seq_i,
+    input bae_seq_t seq_next_i,
     // verilator lint_on UNUSEDSIGNAL
     input bae_act_t [CHANNELS-1:0] operand_i,
     input bae_weight_t [1:0][FILTERS-1:0][TAPS-1:0] weight_i,
     input bae_shift_t [1:0] shift_i,
     output bae_act_t [CONV_PER_CYCLE-1:0] activation_o,
-    output logic [CONV_PER_CYCLE-1:0] nonzero_o
+    output logic [CONV_PER_CYCLE-1:0] nonzero_o,
+    output logic upset_o
 );
 
   // Each filter's positions are split into PARTS sets of P
   localparam int unsigned PARTS = POSITIONS / CONV_PER_CYCLE;
   localparam int unsigned PART_BITS = $clog2(PARTS);
-  localparam int unsigned FILTER_W = $clog2(FILTERS);
+  localparam int unsigned ROWS = 2 * FILTERS;
+  localparam int unsigned ROW_W = TAPS * WEIGHT_W;
   localparam int unsigned PAIRS = (TAPS + 1) / 2;
   localparam int unsigned PAIR_W = PRODUCT_W + 1;
   localparam int unsigned TREE_STAGE = CONV_ISSUE_START + 1;
   localparam int unsigned RESULT_STAGE = CONV_RESULT_START - 1;
+  localparam bae_seq_t RESET_VIEW = '0;
+
+  // Clock gates of the product registers, a few slots each
+  localparam int unsigned GATE_FLOPS = 256;
+  localparam int unsigned SLOT_FLOPS = PAIRS * PAIR_W;
+  localparam int unsigned SLOTS_PER_GATE = group_size(CONV_PER_CYCLE, SLOT_FLOPS, GATE_FLOPS);
+  localparam int unsigned ISSUE_GATES = (CONV_PER_CYCLE + SLOTS_PER_GATE - 1) / SLOTS_PER_GATE;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef pair_t [PAIRS-1:0] pairs_t;
+  typedef logic [ROW_W-1:0] row_t;
 
   // Channel under a tap, or -1 in the padding
   function automatic int tap_channel(input int unsigned position, input int unsigned tap);
@@ -49,6 +60,22 @@ module bae_conv_layer
       if (tap_channel(part * CONV_PER_CYCLE + slot, tap) >= 0) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Units per group, as even as the load limit allows
+  function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,
+                                             input int unsigned limit);
+    int unsigned most;
+    int unsigned groups;
+    most   = (limit / loads > 0) ? limit / loads : 1;
+    groups = (count + most - 1) / most;
+    return (count + groups - 1) / groups;
+  endfunction
+
+  // Units in group index, of which only the last may be short
+  function automatic int unsigned group_count(input int unsigned index, input int unsigned size,
+                                              input int unsigned count);
+    return (count - index * size < size) ? count - index * size : size;
   endfunction
 
   // Balanced sum of the first-level pairs
@@ -82,34 +109,113 @@ module bae_conv_layer
     return (rounded > CONV_ACC_W'({ACT_W{1'b1}})) ? '1 : rounded[ACT_W-1:0];
   endfunction
 
-  // Issue controls
-  logic                       issue_valid;
-  logic                       issue_bank;
-  logic        [ PHASE_W-1:0] issue_step;
-  logic        [ PHASE_W-1:0] issue_part;
-  logic        [FILTER_W-1:0] issue_filter;
-  bae_weight_t [    TAPS-1:0] weight_row;
+  // Weight row of each bank and filter, one-hot, none for a frame that is not valid
+  function automatic logic [ROWS-1:0] row_select(input bae_seq_t view);
+    int unsigned filter;
+    filter = int'(stage_step(view, CONV_ISSUE_START)) >> PART_BITS;
+    row_select = '0;
+    if (stage_record(view, CONV_ISSUE_START).valid) begin
+      row_select[int'(stage_record(view, CONV_ISSUE_START).bank)*FILTERS+filter] = 1'b1;
+    end
+  endfunction
+
+  // Position set of each slot, one-hot, none for a frame that is not valid
+  function automatic logic [PARTS-1:0] part_select(input bae_seq_t view);
+    part_select = '0;
+    if (stage_record(view, CONV_ISSUE_START).valid) begin
+      part_select[int'(stage_step(view, CONV_ISSUE_START))%PARTS] = 1'b1;
+    end
+  endfunction
+
+  // Current view, rebuilt for the assertions
+`ifdef BAE_ASSERTIONS_ON
+  bae_seq_t view_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_q <= RESET_VIEW;
+    end else begin
+      view_q <= seq_next_i;
+    end
+  end
+
+  logic                      view_valid;
+  logic                      view_bank;
+  logic        [PHASE_W-1:0] view_step;
+  bae_weight_t [   TAPS-1:0] view_weight_row;
+
+  assign view_valid = stage_record(view_q, CONV_ISSUE_START).valid;
+  assign view_bank = stage_record(view_q, CONV_ISSUE_START).bank;
+  assign view_step = stage_step(view_q, CONV_ISSUE_START);
+  assign view_weight_row = weight_i[view_bank][int'(view_step)>>PART_BITS];
+
+  logic       view_tree_valid;
+  logic [1:0] view_result;
+
+  assign view_tree_valid = stage_record(view_q, TREE_STAGE).valid;
+  assign view_result = {
+    stage_record(view_q, RESULT_STAGE).valid, stage_record(view_q, RESULT_STAGE).bank
+  };
+`endif
+
+  // Weight row
+  logic        [ROWS-1:0] row_select_d;
+  logic        [ROWS-1:0] row_select_q;
+  logic                   select_mismatch;
+  row_t        [ROWS-1:0] row_bits;
+  row_t                   row_selected;
+  bae_weight_t [TAPS-1:0] weight_row;
+
+  assign row_select_d = row_select(seq_next_i);
+
+  bae_tmr_reg #(
+      .WIDTH      (ROWS),
+      .RESET_VALUE(row_select(RESET_VIEW))
+  ) u_issue_select (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (row_select_d),
+      .q_o       (row_select_q),
+      .mismatch_o(select_mismatch)
+  );
+
+  // Rows are bank-major, so row index is bank * FILTERS + filter
+  assign row_bits = weight_i;
 
   always_comb begin
-    issue_valid  = stage_record(seq_i, CONV_ISSUE_START).valid;
-    issue_bank   = stage_record(seq_i, CONV_ISSUE_START).bank;
-    issue_step   = stage_step(seq_i, CONV_ISSUE_START);
-    issue_part   = issue_step & PHASE_W'(PARTS - 1);
-    issue_filter = issue_step[PART_BITS+:FILTER_W];
-    weight_row   = weight_i[issue_bank][issue_filter];
+    row_selected = '0;
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      row_selected |= row_bits[r] & {ROW_W{row_select_q[r]}};
+    end
+    weight_row = row_selected;
   end
 
   // Multiplier slots
+  logic         [         PARTS-1:0]           part_select_d;
+  logic         [CONV_PER_CYCLE-1:0]           slot_mismatch;
   bae_product_t [CONV_PER_CYCLE-1:0][TAPS-1:0] product;
 
+  assign part_select_d = part_select(seq_next_i);
+
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_slot
+    logic [PARTS-1:0] part_select_q;
+
+    bae_tmr_reg #(
+        .WIDTH      (PARTS),
+        .RESET_VALUE(part_select(RESET_VIEW))
+    ) u_issue_operand (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (part_select_d),
+        .q_o       (part_select_q),
+        .mismatch_o(slot_mismatch[j])
+    );
+
     for (genvar t = 0; t < TAPS; t++) begin : g_tap
       if (slot_built(j, t)) begin : g_multiplier
         bae_act_t    [PARTS-1:0] candidate;
         bae_act_t                activation;
-        logic                    nonzero;
         logic                    active;
-        bae_act_t                multiplicand;
         bae_weight_t             weight;
 
         for (genvar g = 0; g < PARTS; g++) begin : g_part
@@ -121,35 +227,47 @@ module bae_conv_layer
           end
         end
 
+        // Operand isolation, also for frames that are not valid. The part
+        // select is empty then, so the activation is already zero.
         always_comb begin
           activation = '0;
           for (int unsigned g = 0; g < PARTS; g++) begin
-            if (issue_part == PHASE_W'(g)) begin
-              activation = candidate[g];
-            end
+            activation |= candidate[g] & {ACT_W{part_select_q[g]}};
           end
         end
 
-        // Operand isolation, also for frames that are not valid
-        assign nonzero = |activation;
-        assign active = issue_valid && nonzero;
-        assign multiplicand = active ? activation : '0;
+        assign active = |activation;
         assign weight = active ? weight_row[t] : '0;
-        assign product[j][t] = active ? $signed({1'b0, multiplicand}) * weight : bae_product_t'(0);
+        assign product[j][t] = $signed({1'b0, activation}) * weight;
+
+`ifdef BAE_ASSERTIONS_ON
+        bae_act_t view_activation;
+        logic     view_idle;
+
+        assign view_activation = candidate[int'(view_step)%PARTS];
+        assign view_idle = view_activation == '0;
+`endif
 
         `BAE_ASSERT(a_operands_held,
-                    (!nonzero && $past(!nonzero)) |-> $stable({multiplicand, weight}), clk_i,
+                    (view_idle && $past(view_idle)) |-> $stable({activation, weight}), clk_i,
                     rst_ni)
-        `BAE_ASSERT(a_operands_idle, (!issue_valid || !nonzero) |-> {multiplicand, weight} == '0,
+        `BAE_ASSERT(a_operands_idle, (!view_valid || view_idle) |-> {activation, weight} == '0,
+                    clk_i, rst_ni)
+        `BAE_ASSERT(a_operands_follow_view,
+                    (view_valid && !view_idle) |->
+                        activation == view_activation && weight == view_weight_row[t],
                     clk_i, rst_ni)
       end else begin : g_padding
         assign product[j][t] = '0;
       end
     end
+
+    `BAE_ASSERT(a_part_follows_view, part_select_q == part_select(view_q), clk_i, rst_ni)
   end
 
   // Products and first adder level
-  logic                        issue_clk;
+  logic                        issue_valid_d;
+  logic   [   ISSUE_GATES-1:0] issue_mismatch;
   pairs_t [CONV_PER_CYCLE-1:0] pair_d;
   pairs_t [CONV_PER_CYCLE-1:0] pair_q;
 
@@ -163,28 +281,68 @@ module bae_conv_layer
     end
   end
 
-  bae_clock_gate u_issue_gate (
-      .clk_i   (clk_i),
-      .enable_i(issue_valid || !rst_ni),
-      .gclk_o  (issue_clk)
-  );
+  assign issue_valid_d = stage_record(seq_next_i, CONV_ISSUE_START).valid;
 
-  always_ff @(posedge issue_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_q <= '0;
-    end else begin
-      pair_q <= pair_d;
+  for (genvar k = 0; k < ISSUE_GATES; k++) begin : g_issue_gate
+    localparam int unsigned FIRST = k * SLOTS_PER_GATE;
+    localparam int unsigned COUNT = group_count(k, SLOTS_PER_GATE, CONV_PER_CYCLE);
+
+    logic               enable;
+    logic               gated_clk;
+    pairs_t [COUNT-1:0] group_q;
+
+    bae_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(stage_record(RESET_VIEW, CONV_ISSUE_START).valid)
+    ) u_issue_enable (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (issue_valid_d),
+        .q_o       (enable),
+        .mismatch_o(issue_mismatch[k])
+    );
+
+    bae_clock_gate u_issue_gate (
+        .clk_i   (clk_i),
+        .enable_i(enable),
+        .gclk_o  (gated_clk)
+    );
+
+    always_ff @(posedge gated_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_q <= '0;
+      end else begin
+        group_q <= pair_d[FIRST+:COUNT];
+      end
     end
+
+    assign pair_q[FIRST+:COUNT] = group_q;
+
+    `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
   end
 
   // Adder tree
+  logic                               tree_valid_d;
   logic                               tree_valid;
+  logic                               tree_mismatch;
   logic                               tree_clk;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
+  assign tree_valid_d = stage_record(seq_next_i, TREE_STAGE).valid;
+
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_record(RESET_VIEW, TREE_STAGE).valid)
+  ) u_tree_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (tree_valid_d),
+      .q_o       (tree_valid),
+      .mismatch_o(tree_mismatch)
+  );
+
   always_comb begin
-    tree_valid = stage_record(seq_i, TREE_STAGE).valid;
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
       sum_d[j] = tree_sum(pair_q[j]);
     end
@@ -192,7 +350,7 @@ module bae_conv_layer
 
   bae_clock_gate u_tree_gate (
       .clk_i   (clk_i),
-      .enable_i(tree_valid || !rst_ni),
+      .enable_i(tree_valid),
       .gclk_o  (tree_clk)
   );
 
@@ -205,7 +363,11 @@ module bae_conv_layer
   end
 
   // ReLU and requantization
+  logic                            result_valid_d;
   logic                            result_valid;
+  logic       [               1:0] result_mismatch;
+  logic                            result_bank_d;
+  logic                            result_bank;
   logic                            result_clk;
   bae_shift_t                      result_shift;
   bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
@@ -213,9 +375,33 @@ module bae_conv_layer
   logic       [CONV_PER_CYCLE-1:0] nonzero_d;
   logic       [CONV_PER_CYCLE-1:0] nonzero_q;
 
+  assign result_valid_d = stage_record(seq_next_i, RESULT_STAGE).valid;
+  assign result_bank_d  = stage_record(seq_next_i, RESULT_STAGE).bank;
+
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_record(RESET_VIEW, RESULT_STAGE).valid)
+  ) u_result_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (result_valid_d),
+      .q_o       (result_valid),
+      .mismatch_o(result_mismatch[0])
+  );
+
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_record(RESET_VIEW, RESULT_STAGE).bank)
+  ) u_result_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (result_bank_d),
+      .q_o       (result_bank),
+      .mismatch_o(result_mismatch[1])
+  );
+
   always_comb begin
-    result_valid = stage_record(seq_i, RESULT_STAGE).valid;
-    result_shift = shift_i[stage_record(seq_i, RESULT_STAGE).bank];
+    result_shift = shift_i[result_bank];
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
       activation_d[j] = requantize(sum_q[j], result_shift);
       nonzero_d[j] = |activation_d[j];
@@ -224,7 +410,7 @@ module bae_conv_layer
 
   bae_clock_gate u_result_gate (
       .clk_i   (clk_i),
-      .enable_i(result_valid || !rst_ni),
+      .enable_i(result_valid),
       .gclk_o  (result_clk)
   );
 
@@ -241,14 +427,26 @@ module bae_conv_layer
   // The dense layer gates hundreds of operands with these flags, so we
   // register them here rather than decode them at the start of its stage.
   assign activation_o = activation_q;
-  assign nonzero_o    = nonzero_q;
+  assign nonzero_o = nonzero_q;
+  assign upset_o = select_mismatch || (|slot_mismatch) || (|issue_mismatch) || tree_mismatch ||
+      (|result_mismatch);
 
   // Assertions
   `BAE_ASSERT_INIT(a_parts_fill_positions, PARTS * CONV_PER_CYCLE == POSITIONS)
   `BAE_ASSERT_INIT(a_parts_power_of_two, PARTS == (1 << PART_BITS))
   `BAE_ASSERT_INIT(a_filters_fill_frame, FILTERS * PARTS == WORDS_PER_FRAME)
   `BAE_ASSERT_INIT(a_sum_fits, CONV_ACC_W >= PRODUCT_W + $clog2(TAPS))
+  `BAE_ASSERT_INIT(a_gates_small, SLOTS_PER_GATE * SLOT_FLOPS <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_gates_cover_slots, (ISSUE_GATES - 1) * SLOTS_PER_GATE < CONV_PER_CYCLE)
+  `BAE_ASSERT_INIT(a_tree_gate_small, CONV_PER_CYCLE * CONV_ACC_W <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_result_gate_small, CONV_PER_CYCLE * (ACT_W + 1) <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_reset_view_idle, row_select(RESET_VIEW) == '0)
 
   `BAE_ASSERT(a_result_held, !result_valid |=> $stable(activation_o), clk_i, rst_ni)
+
+  // Each control holds the decode of the current view
+  `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)
+  `BAE_ASSERT(a_tree_follows_view, tree_valid == view_tree_valid, clk_i, rst_ni)
+  `BAE_ASSERT(a_result_follows_view, {result_valid, result_bank} == view_result, clk_i, rst_ni)
 
 endmodule

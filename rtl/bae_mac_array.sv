@@ -6,13 +6,17 @@ module bae_mac_array
 (
     input logic clk_i,
     input logic rst_ni,
-    input bae_seq_t seq_i,
+    // Only the phase and the bank and valid bits of a few records are read
+    // verilator lint_off UNUSEDSIGNAL
+    input bae_seq_t seq_next_i,
+    // verilator lint_on UNUSEDSIGNAL
     input bae_act_t [CHANNELS-1:0] operand_i,
     // The calibration shifts in the banks belong to input capture
     // verilator lint_off UNUSEDSIGNAL
     input bae_bank_t [1:0] bank_i,
     // verilator lint_on UNUSEDSIGNAL
-    output bae_latent_t [LATENTS-1:0] latent_o
+    output bae_latent_t [LATENTS-1:0] latent_o,
+    output logic upset_o
 );
 
   // Bank fields per layer
@@ -31,28 +35,34 @@ module bae_mac_array
   // Layers
   bae_act_t [CONV_PER_CYCLE-1:0] conv_activation;
   logic     [CONV_PER_CYCLE-1:0] conv_nonzero;
+  logic                          conv_upset;
+  logic                          dense_upset;
 
   bae_conv_layer u_conv_layer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .seq_i       (seq_i),
+      .seq_next_i  (seq_next_i),
       .operand_i   (operand_i),
       .weight_i    (conv_weight),
       .shift_i     (conv_shift),
       .activation_o(conv_activation),
-      .nonzero_o   (conv_nonzero)
+      .nonzero_o   (conv_nonzero),
+      .upset_o     (conv_upset)
   );
 
   bae_dense_layer u_dense_layer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .seq_i       (seq_i),
+      .seq_next_i  (seq_next_i),
       .activation_i(conv_activation),
       .nonzero_i   (conv_nonzero),
       .weight_i    (dense_weight),
       .shift_i     (dense_shift),
-      .latent_o    (latent_o)
+      .latent_o    (latent_o),
+      .upset_o     (dense_upset)
   );
+
+  assign upset_o = conv_upset || dense_upset;
 
   // Assertions
   `BAE_ASSERT_INIT(a_conv_reads_operands, CONV_ISSUE_START == OPERAND_START)

@@ -70,6 +70,7 @@ module bae_top
   logic                            capture_upset;
   logic                            seq_upset;
   logic                            store_upset;
+  logic                            mac_upset;
   logic                            framer_upset;
   logic                            i2c_upset;
   logic                            fcmd_upset;
@@ -121,12 +122,13 @@ module bae_top
   );
 
   bae_mac_array u_mac_array (
-      .clk_i    (clk_i),
-      .rst_ni   (core_rst_n),
-      .seq_i    (seq),
-      .operand_i(operand),
-      .bank_i   (bank),
-      .latent_o (latent)
+      .clk_i     (clk_i),
+      .rst_ni    (core_rst_n),
+      .seq_next_i(seq_next),
+      .operand_i (operand),
+      .bank_i    (bank),
+      .latent_o  (latent),
+      .upset_o   (mac_upset)
   );
 
   bae_framer u_framer (
@@ -170,7 +172,8 @@ module bae_top
     events.lane_loss = lane_loss;
     events.fcmd_invalid = fcmd_invalid;
     events.rephase = rephase;
-    events.upset = capture_upset | seq_upset | store_upset | framer_upset | i2c_upset | fcmd_upset;
+    events.upset = capture_upset | seq_upset | store_upset | mac_upset | framer_upset | i2c_upset |
+        fcmd_upset;
   end
 
   bae_i2c_target u_i2c_target (

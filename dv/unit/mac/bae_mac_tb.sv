@@ -9,6 +9,9 @@ module bae_mac_tb;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned REFERENCE_POSITIONS = (MAP_W / 2) * (MAP_H / 2);
   localparam int unsigned REFERENCE_OUTPUTS = FILTERS * REFERENCE_POSITIONS;
+  localparam int unsigned CONV_ROWS = 2 * FILTERS;
+  localparam int unsigned CONV_PARTS = REFERENCE_POSITIONS / CONV_PER_CYCLE;
+  localparam int unsigned DENSE_SELECTS = 2 * WORDS_PER_FRAME;
 
   typedef enum logic [2:0] {
     WEIGHTS_RANDOM,
@@ -113,18 +116,20 @@ module bae_mac_tb;
   // Design under test
   logic                       clk;
   logic                       rst_n;
-  bae_seq_t                   seq;
+  bae_seq_t                   seq_next;
   bae_act_t    [CHANNELS-1:0] operand;
   bae_bank_t   [         1:0] bank;
   bae_latent_t [ LATENTS-1:0] latent;
+  logic                       upset;
 
   bae_mac_array u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .seq_i    (seq),
-      .operand_i(operand),
-      .bank_i   (bank),
-      .latent_o (latent)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .seq_next_i(seq_next),
+      .operand_i (operand),
+      .bank_i    (bank),
+      .latent_o  (latent),
+      .upset_o   (upset)
   );
 
   initial begin
@@ -336,25 +341,34 @@ module bae_mac_tb;
     return packed_bank;
   endfunction
 
-  task automatic drive(int c);
+  // Sequencer view of cycle c, as the stages saw it before their controls were registered
+  function automatic bae_seq_t view(int c);
     int       slot;
-    int       operand_slot;
-    bae_seq_t next_seq;
+    bae_seq_t result;
     bit       dropped;
     slot = c / WORDS_PER_FRAME;
 
-    next_seq = '0;
-    next_seq.run = 1'b1;
-    next_seq.phase = PHASE_W'(c % WORDS_PER_FRAME);
+    result = '0;
+    result.run = 1'b1;
+    result.phase = PHASE_W'(c % WORDS_PER_FRAME);
     for (int r = 0; r < RECORDS; r++) begin
       if (slot - r >= 0 && slot - r < slots) begin
         dropped = slot_dropped[slot-r] && c >= reset_cycle;
-        next_seq.records[r].valid = slot_valid[slot-r] && !dropped;
-        next_seq.records[r].bank = slot_bank[slot-r];
-        next_seq.records[r].frame_zero = 1'(draw());
+        result.records[r].valid = slot_valid[slot-r] && !dropped;
+        result.records[r].bank = slot_bank[slot-r];
+        result.records[r].frame_zero = 1'(draw());
       end
     end
-    seq <= next_seq;
+    return result;
+  endfunction
+
+  // The stage controls are registered, so the array sees the view of the next cycle
+  task automatic drive(int c);
+    int slot;
+    int operand_slot;
+    slot = c / WORDS_PER_FRAME;
+
+    seq_next <= view(c + 1);
 
     // Operand register holds frame m in cycles 8m + 9 to 8m + 16
     if (c >= int'(OPERAND_START)) begin
@@ -374,6 +388,56 @@ module bae_mac_tb;
   always @(negedge clk) begin
     if (cycle == reset_cycle) rst_n = 1'b0;
     if (cycle == reset_cycle + int'(RESET_CYCLES)) rst_n = 1'b1;
+  end
+
+  // Upsets in the stage controls: one copy of one control group flipped
+  // every FLIP_PERIOD cycles, away from the reset. The voters must hide each
+  // flip, and upset_o must flag exactly the cycles that hold one.
+  localparam int unsigned FLIP_PERIOD = 13;
+  localparam int unsigned FLIP_TARGETS = 8;
+
+  int flips;
+  int flip_cycle = -1;
+  int upset_errors;
+
+  task automatic flip(int target);
+    int row;
+    int part;
+    int select;
+    row = flips % CONV_ROWS;
+    part = flips % CONV_PARTS;
+    select = flips % DENSE_SELECTS;
+
+    case (target)
+      0: u_dut.u_conv_layer.u_issue_select.g_copy[0].u_copy.q_q[row] ^= 1'b1;
+      1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
+      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
+      4: u_dut.u_dense_layer.g_latent[3].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
+      5: u_dut.u_dense_layer.u_issue_valid.g_copy[2].u_copy.q_q ^= 1'b1;
+      6: u_dut.u_dense_layer.g_acc_restart[0].u_acc_restart.g_copy[0].u_copy.q_q ^= 1'b1;
+      default: u_dut.u_dense_layer.u_latent_enable.g_copy[1].u_copy.q_q ^= 1'b1;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && cycle >= int'(WORDS_PER_FRAME) && cycle % FLIP_PERIOD == 5
+        && (cycle < reset_cycle - 8 || cycle > reset_cycle + int'(RESET_CYCLES) + 8)) begin
+      flip(flips % FLIP_TARGETS);
+      flips++;
+      flip_cycle = cycle;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cycle >= 0 && upset != (cycle == flip_cycle)) begin
+      upset_errors++;
+      if (upset_errors <= 10) begin
+        $display("ERROR cycle %0d: upset_o is %b, flip in this cycle %b", cycle, upset,
+                 cycle == flip_cycle);
+      end
+    end
   end
 
   // Checker
@@ -429,16 +493,21 @@ module bae_mac_tb;
     epochs = 0;
     build_plan();
 
-    // Reset needs a falling edge, since the flops start from random values
+    // The flops start from random values. Reset is held released for a few
+    // cycles and then asserted, so it has a falling edge wherever it starts,
+    // and the assertions wait for it.
+    $assertoff;
     rst_n = 1'b1;
-    seq = '0;
     operand = '0;
     bank[0] = pack_bank(0, 0);
     bank[1] = pack_bank(0, 1);
     cycle = -1;
     driven_epoch = 0;
-    #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b0;
+    $asserton;
+    seq_next = view(0);
+    repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
     for (int c = 0; c < slots * int'(WORDS_PER_FRAME) + int'(LATENT_READY) + 8; c++) begin
@@ -473,6 +542,9 @@ module bae_mac_tb;
     for (int k = 0; k < KINDS; k++) begin
       if (checked[k] == 0) $fatal(1, "FAIL: no frame of kind %0d checked", k);
     end
+    $display("control upsets: %0d flips, %0d upset_o errors", flips, upset_errors);
+    if (flips == 0) $fatal(1, "FAIL: no control upset was made");
+    if (upset_errors != 0) $fatal(1, "FAIL: upset_o wrong in %0d cycles", upset_errors);
     if (errors != 0) $fatal(1, "FAIL: %0d latent mismatches", errors);
     $display("PASS");
     $finish;
