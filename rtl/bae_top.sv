@@ -44,7 +44,10 @@ module bae_top
 
   // Unit interconnect
   bae_config_t                     config_q;
+  // Stages take the next view, so only the RUN flag of this one is read
+  /* verilator lint_off UNUSEDSIGNAL */
   bae_seq_t                        seq;
+  /* verilator lint_on UNUSEDSIGNAL */
   bae_seq_t                        seq_next;
   bae_lane_status_t [   LANES-1:0] lane_status;
   logic             [   LANES-1:0] deskew;
