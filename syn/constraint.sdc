@@ -1,6 +1,4 @@
-# Baelo-AE timing constraints, one 64 MHz core clock
-current_design bae_top
-
+# Baelo-AE timing constraints, one 64 MHz core clock, for bae_top or one unit
 set clk_name core_clock
 set clk_period 15.625
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
@@ -9,36 +7,71 @@ create_clock -name $clk_name -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 0.3 [get_clocks $clk_name]
 set_clock_uncertainty -hold 0.1 [get_clocks $clk_name]
 
+# Chip ports
+# Each figure below applies wherever a port of that name exists, at bae_top
+# or on the unit that owns it, so a unit laid out alone sees the same budget
+# at its chip ports as the whole block.
+
 # Lane words and the fast-command line come from registers of the
 # deserializer on the same clock. The maximum allows their clock-to-output
 # and a wire across the chip (a quarter of the period). The minimum is a fast
 # clock-to-output with the shortest wire.
-set_input_delay -max 4.0 -clock $clk_name [get_ports {lane_word_i[*]}]
-set_input_delay -min 0.3 -clock $clk_name [get_ports {lane_word_i[*]}]
-set_input_delay -max 4.0 -clock $clk_name [get_ports fcmd_i]
-set_input_delay -min 0.3 -clock $clk_name [get_ports fcmd_i]
+set lane_ports [get_ports -quiet {lane_word_i* fcmd_i}]
 
 # The I2C pins are asynchronous and meet a two-flop synchronizer first, so
 # these delays only bound the wire from the pad ring (a third of the period).
-# The address straps are static.
-set_input_delay -max 5.0 -clock $clk_name [get_ports {scl_i sda_i}]
-set_input_delay -min 0.3 -clock $clk_name [get_ports {scl_i sda_i}]
-set_input_delay -max 5.0 -clock $clk_name [get_ports {i2c_address_i[*]}]
-set_input_delay -min 0.3 -clock $clk_name [get_ports {i2c_address_i[*]}]
+# The address straps are static (i2c_address_i at the top, address_i on the
+# I2C target).
+set i2c_ports [get_ports -quiet {scl_i sda_i i2c_address_i* address_i*}]
 
-# rst_ni is asserted asynchronously and released through the reset
-# synchronizer. Its delays bound the wire from the chip's reset controller.
-set_input_delay -max 5.0 -clock $clk_name [get_ports rst_ni]
-set_input_delay -min 0.3 -clock $clk_name [get_ports rst_ni]
+# Resets are asserted asynchronously and released through the reset
+# synchronizers. Their delays bound the wire from the chip's reset controller,
+# or from the synchronizer when a unit is laid out alone.
+set reset_ports [get_ports -quiet {rst_ni rst_cfg_ni core_rst_ni}]
 
 # The link serializer captures the output words on the same clock edge. The
 # maximum leaves a quarter of the period for its wire and setup, and the
 # minimum covers its hold time of up to 0.1 ns with no credit for the wire.
-set_output_delay -max 4.0 -clock $clk_name [get_ports {link_word_o[*] link_sof_o link_valid_o}]
-set_output_delay -min -0.1 -clock $clk_name [get_ports {link_word_o[*] link_sof_o link_valid_o}]
+set link_ports [get_ports -quiet {link_word_o* link_sof_o link_valid_o}]
 
 # The SDA pull-down drives the pad, and the bus is far slower than the
 # clock. The maximum bounds the wire to the pad ring, and the pad needs no
 # hold time.
-set_output_delay -max 5.0 -clock $clk_name [get_ports sda_oe_o]
-set_output_delay -min 0.0 -clock $clk_name [get_ports sda_oe_o]
+set sda_ports [get_ports -quiet sda_oe_o]
+
+proc bae_delay {command ports max min} {
+  upvar clk_name clk_name
+  if {[llength $ports] > 0} {
+    $command -max $max -clock $clk_name $ports
+    $command -min $min -clock $clk_name $ports
+  }
+}
+bae_delay set_input_delay $lane_ports 4.0 0.3
+bae_delay set_input_delay [concat $i2c_ports $reset_ports] 5.0 0.3
+bae_delay set_output_delay $link_ports 4.0 -0.1
+bae_delay set_output_delay $sda_ports 5.0 0.0
+
+# Unit ports
+# A port between two units gets 40% of the period on each side, leaving a
+# fifth for the wire between them. Its minimum input delay is a fast
+# clock-to-output (2% of the period, 0.31 ns) and its minimum output delay
+# gives the receiving flop no hold credit.
+proc bae_rest {ports chip_ports} {
+  set chip_names {}
+  foreach port $chip_ports {
+    lappend chip_names [get_full_name $port]
+  }
+  set rest {}
+  foreach port $ports {
+    if {[lsearch -exact $chip_names [get_full_name $port]] < 0} {
+      lappend rest $port
+    }
+  }
+  return $rest
+}
+set unit_max [expr {0.4 * $clk_period}]
+set unit_min [expr {0.02 * $clk_period}]
+set chip_inputs [concat $lane_ports $i2c_ports $reset_ports [get_ports clk_i]]
+set chip_outputs [concat $link_ports $sda_ports]
+bae_delay set_input_delay [bae_rest [all_inputs] $chip_inputs] $unit_max $unit_min
+bae_delay set_output_delay [bae_rest [all_outputs] $chip_outputs] $unit_max 0.0
