@@ -2,8 +2,16 @@
 BAE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 BAE_BUILD ?= large
 
-export DESIGN_NAME = bae_top
-export DESIGN_NICKNAME = bae_$(BAE_BUILD)
+# Layout runs one unit at a time when the whole build is too big for it, so
+# the design top is a unit name (BAE_UNIT=bae_weight_store) or bae_top.
+BAE_UNIT ?= bae_top
+
+export DESIGN_NAME = $(BAE_UNIT)
+ifeq ($(BAE_UNIT),bae_top)
+  export DESIGN_NICKNAME = bae_$(BAE_BUILD)
+else
+  export DESIGN_NICKNAME = bae_$(BAE_BUILD)_$(patsubst bae_%,%,$(BAE_UNIT))
+endif
 export PLATFORM = ihp-sg13g2
 
 # Sources from the build's file list
@@ -21,5 +29,15 @@ export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
 # Layout
-export CORE_UTILIZATION = 40
-export HOLD_SLACK_MARGIN = 0.2
+# The power ring needs a core of at least 100 um, more than the smallest
+# units fill at the target utilization.
+ifneq ($(filter $(BAE_UNIT),bae_reset_sync bae_fcmd_decoder),)
+  export DIE_AREA = 0 0 160 160
+  export CORE_AREA = 20 20 140 140
+else
+  export CORE_UTILIZATION ?= 40
+endif
+export HOLD_SLACK_MARGIN ?= 0.2
+
+# Figures for make pnr, written after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(BAE_ROOT)/syn/pnr_signoff.tcl

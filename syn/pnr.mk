@@ -1,0 +1,29 @@
+# Layout in the OpenROAD flow, one unit of a build at a time, then the checks
+
+PNR_BUILD ?= small
+PNR_UNITS ?= bae_weight_store bae_mac_array bae_input_capture bae_i2c_target \
+	bae_framer bae_sequencer bae_fcmd_decoder bae_reset_sync
+PNR_CORES ?= 4
+PNR_CONFIG ?= $(abspath syn/config.mk)
+PNR_WORK = $(abspath build/pnr-$(PNR_BUILD)-$(patsubst bae_%,%,$*))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(PNR_CONFIG) BAE_BUILD=$(PNR_BUILD) BAE_UNIT=$* \
+	WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check $(addprefix pnr-,$(PNR_UNITS))
+
+# Every unit is laid out even after one fails, so the check lists them all
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || { echo "pnr: flow failed on $$unit"; status=1; }; \
+	done; \
+	python3 syn/pnr_check.py --build $(PNR_BUILD) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-check:
+	python3 syn/pnr_check.py --build $(PNR_BUILD) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(PNR_FLOW) finish
