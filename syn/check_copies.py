@@ -84,8 +84,10 @@ def main():
     with open(args.netlist, encoding="utf-8") as file:
         text = file.read()
     for reset in ("u_cfg_reset", "u_core_reset"):
+        kept = re.search(rf"^module \\bae_reset_sync\$bae_top\.{reset} .*?^endmodule", text, re.M | re.S)
+        scope, prefix = (kept.group(0), "") if kept else (text, rf"{reset}\.")
         for cell, kind in (("u_ab", "nand2"), ("u_bc", "nand2"), ("u_ca", "nand2"), ("u_or", "nand3")):
-            if not re.search(rf"sg13g2_{kind}_1 \\{reset}\.u_vote\.{cell} ", text):
+            if not re.search(rf"sg13g2_{kind}_1 \\{prefix}u_vote\.{cell} ", scope):
                 failures.append(f"{reset} voter: cell {cell} ({kind}) missing")
 
     for failure in failures:

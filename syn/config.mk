@@ -28,6 +28,23 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
+# Units stay separate modules, so the netlist can be counted unit by unit
+# and ABC maps one unit at a time. The names are those the slang frontend
+# gives each instance (module$top.instance).
+ifeq ($(BAE_UNIT),bae_top)
+  export SYNTH_KEEP_MODULES = \
+	bae_reset_sync$$bae_top.u_cfg_reset \
+	bae_reset_sync$$bae_top.u_core_reset \
+	bae_input_capture$$bae_top.u_input_capture \
+	bae_sequencer$$bae_top.u_sequencer \
+	bae_weight_store$$bae_top.u_weight_store \
+	bae_conv_layer$$bae_top.u_mac_array.u_conv_layer \
+	bae_dense_layer$$bae_top.u_mac_array.u_dense_layer \
+	bae_framer$$bae_top.u_framer \
+	bae_i2c_target$$bae_top.u_i2c_target \
+	bae_fcmd_decoder$$bae_top.u_fcmd_decoder
+endif
+
 # Layout
 # The power ring needs a core of at least 100 um, more than the smallest
 # units fill at the target utilization.
