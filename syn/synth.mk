@@ -1,7 +1,8 @@
 # Synthesis of both builds in the OpenROAD flow, run from the repository root
 
 SYNTH_BUILDS := small large
-SYNTH_LIBRARY_DIR = $(FLOW_HOME)/platforms/ihp-sg13g2/lib
+SYNTH_PLATFORM_DIR = $(FLOW_HOME)/platforms/ihp-sg13g2
+SYNTH_LIBRARY_DIR = $(SYNTH_PLATFORM_DIR)/lib
 SYNTH_WORK = $(abspath build/synth-$*)
 SYNTH_RESULTS = $(SYNTH_WORK)/results/ihp-sg13g2/bae_$*/base
 SYNTH_NETLIST = $(SYNTH_RESULTS)/1_2_yosys.v
@@ -12,13 +13,16 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
 
-# Netlist, figures and copy check first, then the rest of the flow's
-# synthesis stage (the database for layout)
+# Netlist, figures as synthesized and after buffering, and copy check first,
+# then the rest of the flow's synthesis stage (the database for layout)
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
-	$(SYNTH_FLOW) $(SYNTH_NETLIST)
+	@start=$$(date +%s); $(SYNTH_FLOW) $(SYNTH_NETLIST) && \
+	  echo "synth-$*: netlist in $$(( $$(date +%s) - start )) s"
 	set -o pipefail; BAE_LIBRARY_DIR=$(SYNTH_LIBRARY_DIR) BAE_NETLIST=$(SYNTH_NETLIST) \
 	  sta -no_splash -exit syn/synth_report.tcl | tee $(SYNTH_WORK)/synth_report.txt
+	set -o pipefail; BAE_PLATFORM_DIR=$(SYNTH_PLATFORM_DIR) BAE_NETLIST=$(SYNTH_NETLIST) \
+	  openroad -no_splash -exit syn/synth_repair.tcl | tee $(SYNTH_WORK)/synth_repair.txt
 	set -o pipefail; python3 syn/check_copies.py --build $* \
 	  --rtlil $(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil --netlist $(SYNTH_NETLIST) \
 	  --liberty $(SYNTH_LIBRARY_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib \
