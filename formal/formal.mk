@@ -10,7 +10,9 @@ FORMAL_PROOFS := \
   tmr_reg.copy0 tmr_reg.copy1 tmr_reg.copy2 \
   sequencer_voter.small_copy0 sequencer_voter.small_copy1 sequencer_voter.small_copy2 \
   sequencer_voter.large_copy0 sequencer_voter.large_copy1 sequencer_voter.large_copy2 \
-  store_voter.copy0 store_voter.copy1 store_voter.copy2 \
+  store_voter.small_mask0 store_voter.small_mask1 store_voter.small_mask2 store_voter.small_mask3 \
+  store_voter.small_mask4 store_voter.large_mask0 store_voter.large_mask1 store_voter.large_mask2 \
+  store_voter.small_store store_voter.large_store \
   recovery.small_prove recovery.large_prove recovery.small_cover \
   latency.frames latency.lane latency.cover
 
