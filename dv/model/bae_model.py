@@ -388,6 +388,11 @@ def read_trace(path, build):
             entry.reset_n = int(words[1], 16)
         except ValueError:
             raise ModelError(f"{path}:{line_number}: bad cycle or rst_ni") from None
+
+        # The block is undefined until rst_ni has been asserted once, so the
+        # cycles before that are not part of the run
+        if not trace and entry.reset_n != 0:
+            continue
         released = released or entry.reset_n == 1
         values = []
         for word in words[2:]:
@@ -401,8 +406,8 @@ def read_trace(path, build):
         (entry.fcmd, entry.scl, entry.sda, entry.address, entry.link_word, entry.sof, entry.valid,
          entry.sda_oe) = values[build.lanes:]
         trace.append(entry)
-    if not trace or trace[0].reset_n != 0:
-        raise ModelError(f"{path}: the trace must begin with rst_ni low")
+    if not trace:
+        raise ModelError(f"{path}: rst_ni is never asserted")
     if not released:
         raise ModelError(f"{path}: rst_ni is never released")
     return trace

@@ -250,13 +250,17 @@ module bae_i2c_master #(
   end
 
   // The first edges are skipped: with a random initial state the target's
-  // flops settle to their reset values only once the clock runs
+  // flops settle to their reset values only once the clock runs. A bench
+  // that starts with its reset released sets hold_checks until the reset.
   int unsigned edges_seen;
+  bit          hold_checks = 1'b0;
 
   initial edges_seen = 0;
 
   always @(posedge clk_i) begin
-    if (edges_seen >= 4 && target_sda_oe_i !== oe_previous) begin
+    if (hold_checks) begin
+      oe_stable = 0;
+    end else if (edges_seen >= 4 && target_sda_oe_i !== oe_previous) begin
       if (bus_scl || scl_previous) begin
         errors++;
         $error("%m: target SDA changed while SCL was high");
@@ -266,7 +270,7 @@ module bae_i2c_master #(
       oe_stable++;
     end
 
-    if (bus_scl && !scl_previous && oe_stable < data_setup) begin
+    if (!hold_checks && bus_scl && !scl_previous && oe_stable < data_setup) begin
       errors++;
       $error("%m: target SDA changed %0d cycles before SCL rose", oe_stable);
     end

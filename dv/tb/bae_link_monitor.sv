@@ -163,10 +163,11 @@ module bae_link_monitor
     end
   endfunction
 
-  // The first edge closes the time before the first cycle, which is not checked
+  // Nothing is checked before rst_ni has been asserted once, because the
+  // block's state is undefined until then
   always @(posedge clk_i) begin
+    if (!rst_ni) started = 1'b1;
     if (started) observe();
-    started = 1'b1;
   end
 
   function automatic void observe();

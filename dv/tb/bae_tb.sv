@@ -8,6 +8,8 @@ module bae_tb
   localparam int FCMD_WORD_BITS = 8;
   localparam int FAST_RESET_TO_IDLE = 4;
   localparam int PRELOAD_CYCLE = 3;
+  localparam int ASSERT_EDGE = 40;
+  localparam int RELEASE_WORDS = 7;
   localparam logic [15:0] LANE_ENABLE_REGISTER = 16'h0013;
   localparam logic [7:0] IDLE_CODE = 8'h5A;
   localparam logic [7:0] RESET_CODE = 8'h81;
@@ -17,6 +19,7 @@ module bae_tb
   // Clock and cycle count
   logic clk;
   int   edges = 0;
+  logic reset_seen = 1'b0;
   int   first_release;
   int   cycle;
 
@@ -28,8 +31,7 @@ module bae_tb
   end
 
   // Ports
-  logic power_up = 1'b1;
-  logic rst_q = 1'b0;
+  logic rst_q = 1'b1;
   logic rst_n;
   logic [LANES-1:0][LANE_WORD_W-1:0] lane_word;
   logic fcmd;
@@ -41,7 +43,7 @@ module bae_tb
   logic link_sof;
   logic link_valid;
 
-  assign rst_n = power_up || rst_q;
+  assign rst_n = rst_q;
   assign i2c_address = TARGET_ADDRESS;
 
   bae_top dut (
@@ -301,11 +303,13 @@ module bae_tb
 
     // The command source puts its word boundaries at multiples of 8 rising
     // edges, so the length of the first reset sets the scenario's phase.
-    first_release = 2 * FCMD_WORD_BITS - fcmd_phase;
+    first_release = RELEASE_WORDS * FCMD_WORD_BITS - fcmd_phase;
 
-    // Asynchronous reset from the first nanosecond
+    // The design's assertions hold only once rst_ni has been asserted, so they
+    // stay off until then. The checks of constants ran at time 0.
+    i2c_master.hold_checks = 1'b1;
     #1ns;
-    power_up = 1'b0;
+    $assertoff;
 
     // Bus timing after the master has set its defaults
     if (i2c_timing.size() != 0) begin
@@ -318,14 +322,27 @@ module bae_tb
   end
 
   // Count, reset and trace at each edge. The time before the first rising
-  // edge is not a cycle, and flops whose reset starts low from a random
-  // initial state only take it at that edge, so it is left out of the trace.
+  // edge is not a cycle, so it is left out of the trace.
+  //
+  // rst_ni stays high after time zero until the reset synchronizers have
+  // released, and only then falls. From a random initial state an internal
+  // reset may start low and would then never fall, and the gated flops,
+  // whose clocks stay off in reset, would keep their initial values.
   always @(posedge clk) begin
     if (edges > 0) write_trace_line();
     if (cycle == total_cycles - 1) finish_run();
+    if (edges + 1 == ASSERT_EDGE && !(dut.cfg_rst_n && dut.core_rst_n)) begin
+      $fatal(1, "bae_tb: internal resets still low after %0d edges, so rst_ni has no falling edge",
+             ASSERT_EDGE - 1);
+    end
 
     edges <= edges + 1;
-    rst_q <= !(cycle + 1 < 0 || cycle + 1 < reset_until);
+    rst_q <= edges + 1 < ASSERT_EDGE || (cycle + 1 >= 0 && cycle + 1 >= reset_until);
+    if (!rst_n && !reset_seen) begin
+      reset_seen <= 1'b1;
+      i2c_master.hold_checks <= 1'b0;
+      $asserton;
+    end
     cut_allowed <= cut_cycle.exists(cycle + 1);
 
     // Enable mask as the monitor should assume it
