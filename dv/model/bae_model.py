@@ -38,6 +38,12 @@ FAST_RESET_CYCLES = 16
 # after the last cycle with rst_ni low
 RELEASE_CYCLES = 3
 
+# Registers in the injector's log. The reset synchronizers are voted but
+# report no correction. The sequencer state is one-hot (ACQUIRE 01, RUN 10),
+# so the same bit flipped in two copies gives an illegal encoding.
+RESET_SYNCHRONIZERS = ("u_cfg_reset.", "u_core_reset.")
+SEQUENCER_STATE = "u_sequencer.u_state"
+
 # I2C
 FILTER_SAMPLES = 4
 SYNC_STAGES = 2
@@ -258,6 +264,7 @@ class Scenario:
         self.preloads = []
         self.flips = {}
         self.register_flips = set()
+        self.illegal_states = set()
         self.delay_changes = {}
         self.events = []
         self.read(path)
@@ -335,19 +342,31 @@ class Scenario:
                 lines = file.read().splitlines()
         except OSError as error:
             raise ModelError(f"cannot read {path}: {error}") from None
+        copies = {}
         for line_number, line in enumerate(lines, 1):
             words = line.split("#")[0].split()
             if not words:
                 continue
             if len(words) == 5 and words[1] == "register":
-                # The reset synchronizers are voted but report no correction
-                if not words[2].startswith(("u_cfg_reset.", "u_core_reset.")):
-                    self.register_flips.add(number(words[0]))
+                cycle, name, copy, bit = number(words[0]), words[2], number(words[3]), number(words[4])
+                copies.setdefault((cycle, name, bit), set()).add(copy)
+                if not name.startswith(RESET_SYNCHRONIZERS):
+                    self.register_flips.add(cycle)
             elif len(words) == 6 and words[1] == "weight":
                 bank, item, copy, bit = (number(text) for text in words[2:])
                 self.flips.setdefault(number(words[0]), []).append((bank, item, copy, bit))
             else:
                 raise ModelError(f"{path}:{line_number}: not an upset")
+
+        # A bit flipped in two copies changes the voted value, which the
+        # specification defines only for an illegal sequencer encoding
+        for (cycle, name, bit), flipped in sorted(copies.items()):
+            if len(flipped) < 2:
+                continue
+            if name != SEQUENCER_STATE or len(flipped) != 2:
+                raise ModelError(f"cycle {cycle}: {len(flipped)} copies of bit {bit} of {name} flipped, "
+                                 f"which the model cannot predict")
+            self.illegal_states.add(cycle)
 
     def check(self):
         build = self.build
@@ -1009,6 +1028,8 @@ class Block:
         if cycle in self.scenario.register_flips:
             self.raise_event(cycle, "upset")
             self.note(cycle, "flip in a self-correcting register")
+        if cycle in self.scenario.illegal_states:
+            self.illegal_state(cycle)
 
         # I2C target and register accesses
         self.i2c.advance(cycle, line.scl, line.sda, line.address)
@@ -1070,6 +1091,20 @@ class Block:
             if frame.start < cycle and frame.start + OUTPUT_START > cycle and not frame.dropped:
                 frame.dropped = True
                 self.note(cycle, f"frame of {frame.start} dropped")
+
+    def illegal_state(self, cycle):
+        """An illegal sequencer encoding reads as ACQUIRE with no valid frame in this cycle.
+
+        No frame starts in it, every frame whose first word is not yet due is
+        dropped, and the next marker starts RUN with counter 0. A frame that
+        is being sent completes, as at a RESYNC."""
+        self.run = False
+        self.misses = 0
+        for frame in self.frames:
+            if frame.start <= cycle < frame.start + OUTPUT_START and not frame.dropped:
+                frame.dropped = True
+                self.note(cycle, f"frame of {frame.start} dropped")
+        self.note(cycle, "illegal sequencer encoding")
 
     def set_deskews(self, taking):
         self.deskew = [int(taking[index] and lane.word == 1) for index, lane in enumerate(self.lanes)]
