@@ -3,6 +3,8 @@
 
 import argparse
 import importlib.util
+import os
+import re
 import sys
 from pathlib import Path
 
@@ -29,6 +31,50 @@ BUS_FREE = 32
 # A pin change in cycle x reaches the target's filtered level in cycle x + 6
 FILTER_DELAY = 6
 BYTE_BITS = 9
+
+# The injector's list of protected copies, generated when the testbench is
+# built. BAE_UPSET_TARGETS names another one.
+TARGETS_PATH = "build/tb-{build}/bae_upset_targets.svh"
+TARGET_CASE = re.compile(r"\s*(\d+): return (.+);$")
+
+# Registers outside the stage controls: units without stage controls, and the
+# lane and framer state of the stage units
+NO_STAGE_CONTROL = ("u_cfg_reset.", "u_core_reset.", "u_sequencer.", "u_weight_store.", "u_fcmd_decoder.",
+                    "u_i2c_target.")
+STAGE_STATE = re.compile(r"u_input_capture\.(g_lane\[\d+\]\.u_lane\..+|u_frame_enable|u_good)$"
+                         r"|u_framer\.(u_pointer|u_sending|u_word|u_counter)$")
+
+
+class CaseError(Exception):
+    pass
+
+
+def read_targets(path):
+    """Protected registers of a generated target list, name to width, in list order."""
+    try:
+        lines = Path(path).read_text().splitlines()
+    except OSError as error:
+        raise CaseError(f"cannot read the upset target list {path} (build the testbench first): {error}") from None
+    tables = {}
+    function = None
+    for line in lines:
+        if line.startswith("function"):
+            function = line.split("(")[0].split()[-1]
+            tables[function] = {}
+        elif function and TARGET_CASE.match(line):
+            index, value = TARGET_CASE.match(line).groups()
+            tables[function][int(index)] = value
+    names = tables.get("register_name", {})
+    widths = tables.get("register_width", {})
+    if not names or sorted(names) != sorted(widths):
+        raise CaseError(f"{path} holds no register names and widths")
+    return {names[index].strip('"'): int(widths[index]) for index in sorted(names)}
+
+
+def stage_controls(registers):
+    """The stage control groups among the protected registers."""
+    return {name: width for name, width in registers.items()
+            if not name.startswith(NO_STAGE_CONTROL) and not STAGE_STATE.match(name)}
 
 
 class Transfer:
@@ -319,6 +365,27 @@ class Case:
     def flip(self, cycle, bank, item, copy, bit):
         self.event(cycle, "flip", bank, item, copy, bit)
 
+    def upset(self, cycle, name, copy, bit):
+        """One bit of one copy of a protected register, flipped by the testbench's injector."""
+        self.event(cycle, "upset", "register", name, copy, bit)
+
+    def upset_targets(self):
+        path = os.environ.get("BAE_UPSET_TARGETS", TARGETS_PATH.format(build=self.build.name))
+        return read_targets(path)
+
+    @staticmethod
+    def error(message):
+        """Stops the case with a message, for a design that it cannot test."""
+        raise CaseError(message)
+
+    def stage_control_groups(self):
+        """Stage control groups of the design, name to width; an error if it has none."""
+        groups = stage_controls(self.upset_targets())
+        if not groups:
+            self.error("the upset target list holds no stage control group, so the design has no "
+                       "triplicated stage controls to flip")
+        return groups
+
     # Output
 
     def render(self):
@@ -375,7 +442,11 @@ def main(arguments=None):
         return 1
 
     case = Case(options.build, module.SEED, Path(options.case).stem)
-    module.build(case)
+    try:
+        module.build(case)
+    except CaseError as error:
+        print(f"scenario: {Path(options.case).stem}: {error}")
+        return 1
     output = Path(options.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     output.write_text(case.render())
