@@ -5,8 +5,10 @@ Design review
 The architecture was reviewed twice before the RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the plan, the change made to
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
-first review and the rows marked S from the second. A row whose covering test does not pass yet is
-also listed under known issues in the README.
+first review and the rows marked S from the second. The rows marked T come from the review of a
+later change, the stage control registers described in the stage control page, which a reviewer
+who had no part in it checked against the specification before it was built. A row whose covering
+test does not pass yet is also listed under known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -106,3 +108,34 @@ also listed under known issues in the README.
      - major
      - Each copy of each segment has its own clock gate.
      - Unit test ``unit-store`` (a copy's gate enable forced low during a write)
+   * - T1
+     - A ``CONTROL.SWAP`` write that commits in the cycle before phase 0 is missing from a next
+       view built only from the lane status and the fast commands, so the frame starting at that
+       phase 0 would run on the old bank.
+     - critical
+     - The newest record of the next view takes its bank from the pending swap including a
+       request committed in the same cycle, as the records always did. The stage control page
+       says so.
+     - Top-level case ``swap_commit_phase`` (a commit at every phase)
+   * - T2
+     - With controls decoded a cycle early, an illegal sequencer encoding is not seen by the
+       framer in the cycle it appears, so a frame due next would still start.
+     - major
+     - The framer starts a frame only while the sequencer's current view is in RUN.
+     - Top-level case ``sequencer_illegal_state``; assertion ``a_start_in_run``; proofs
+       ``latency.frames`` and ``recovery`` with the stage controls free in the start state
+   * - T3
+     - With clock gates closed during reset, a simulation from a random initial state whose
+       internal resets start low never clears the gated flops.
+     - minor
+     - The testbench holds ``rst_ni`` high until the reset synchronizers have released, then
+       asserts it, and fails if an internal reset is still low at that point. The specification
+       defines the state only after a first assertion.
+     - Every top-level case (reset rule in ``bae_tb``); runs from several random-init seeds
+   * - T4
+     - The specification's list of triplicated state does not name the stage control registers,
+       so an upset test or an ``UPSETS`` model written from it would leave them out.
+     - minor
+     - The Upsets section names them as self-correcting registers counted in ``UPSETS``.
+     - Top-level cases ``upset_stage_control``, ``upset_layer_transition`` and
+       ``upset_injection``

@@ -231,7 +231,9 @@ With markers every 8 cycles, the sequencer reaches RUN at the correct phase with
 any state. Counting from cycle 0, the first cycle after the arbitrary state, the worst case is RUN
 at a wrong phase with the first marker in cycle 7 and the second, which re-phases, in cycle 15. An
 illegal encoding of any sequencer register reads as ACQUIRE with no valid frame in the cycle it
-appears, and the sequencer is in ACQUIRE, or in RUN at a marker, in the next cycle. An upset never creates a marker, because the marker comes from the
+appears, and the sequencer is in ACQUIRE, or in RUN at a marker, in the next cycle. As at a
+RESYNC, the frames in flight are dropped, and a frame whose first word was due in that cycle or
+earlier completes. An upset never creates a marker, because the marker comes from the
 locked lanes' word counts, which are triplicated, and not from the data.
 
 Deskew
