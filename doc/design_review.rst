@@ -6,7 +6,7 @@ The architecture was reviewed twice before the RTL was written, by reviewers who
 requirements and the plan. Each finding below is a case that failed on the plan, the change made to
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
 first review and the rows marked S from the second. The rows marked T come from the review of a
-later change, the stage control registers described in the stage control page, which a reviewer
+later change, the stage control registers described in the Stage control document, which a reviewer
 who had no part in it checked against the specification before it was built. A row whose covering
 test does not pass yet is also listed under known issues in the README.
 
