@@ -5,7 +5,7 @@ Design review
 The architecture was reviewed twice before the RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the plan, the change made to
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
-first review and the rows marked S from the second. The rows marked T come from the review of a
+first review and the rows marked S from the second. The rows marked C come from a code review of the first landed RTL. The rows marked T come from the review of a
 later change, the stage control registers described in the Stage control document, which a reviewer
 who had no part in it checked against the specification before it was built. A row whose covering
 test does not pass yet is also listed under known issues in the README.
@@ -139,3 +139,22 @@ test does not pass yet is also listed under known issues in the README.
      - The Upsets section names them as self-correcting registers counted in ``UPSETS``.
      - Top-level cases ``upset_stage_control``, ``upset_layer_transition`` and
        ``upset_injection``
+   * - C1
+     - Stage controls decoded combinationally from the voted sequencer state reach about 4,800
+       loads in the large build, and the large build misses 64 MHz by 228 ns before buffering.
+     - major
+     - Every stage control is registered one cycle ahead from the sequencer's next view, as
+       triplicated groups of about a hundred loads, and no clock gate drives more than 256 flops.
+     - Timing in ``make synth`` after buffering; unit tests ``unit-mac`` and ``unit-capture``
+       (views and flipped group copies); proof ``latency.frames``
+   * - C2
+     - The multipliers widen both operands to 14 bits before the multiply.
+     - minor
+     - An 8-bit activation, zero-extended to 9 bits signed, times the 6-bit signed weight.
+     - Unit test ``unit-mac`` (bit-exact products); per-unit figures of ``make synth``
+   * - C3
+     - Clock-gate enables carry a reset term that exists only for simulations starting in reset.
+     - minor
+     - The term is removed. Gated flops clear through their asynchronous reset, and every
+       testbench gives the reset a falling edge.
+     - Every unit and top-level test (reset rules of the testbenches)
