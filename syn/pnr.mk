@@ -1,5 +1,8 @@
 # Layout in the OpenROAD flow, one unit of a build at a time, then the checks
 
+# The small build is the block at reduced size. Its netlist is over 40,000
+# cells, so it is laid out unit by unit, and the large build is only
+# synthesized and timed (make synth).
 PNR_BUILD ?= small
 PNR_UNITS ?= bae_weight_store bae_mac_array bae_input_capture bae_i2c_target \
 	bae_framer bae_sequencer bae_fcmd_decoder bae_reset_sync
