@@ -52,10 +52,14 @@ bae_delay set_output_delay $link_ports 4.0 -0.1
 bae_delay set_output_delay $sda_ports 5.0 0.0
 
 # Unit ports
-# A port between two units gets 40% of the period on each side, leaving a
-# fifth for the wire between them. Its minimum input delay is a fast
-# clock-to-output (2% of the period, 0.31 ns) and its minimum output delay
-# gives the receiving flop no hold credit.
+# A port between two units leaves 30% of the period to the neighbouring unit
+# and the wire, so a path that passes straight through a unit (the weight
+# store readback) keeps 40% for itself. In the synthesized small bae_top at
+# the slow corner, the I2C target takes 1.4 ns before that readback and
+# 0.8 ns after it, setup included, against 4.7 ns given here on each side.
+# Paths between units are timed whole in make synth. The minimum
+# input delay is a fast clock-to-output (2% of the period, 0.31 ns), and the
+# minimum output delay gives the receiving flop no hold credit.
 proc bae_rest {ports chip_ports} {
   set chip_names {}
   foreach port $chip_ports {
@@ -69,7 +73,7 @@ proc bae_rest {ports chip_ports} {
   }
   return $rest
 }
-set unit_max [expr {0.4 * $clk_period}]
+set unit_max [expr {0.3 * $clk_period}]
 set unit_min [expr {0.02 * $clk_period}]
 set chip_inputs [concat $lane_ports $i2c_ports $reset_ports [get_ports clk_i]]
 set chip_outputs [concat $link_ports $sda_ports]
