@@ -1,18 +1,64 @@
-# Mutant runs: every row of dv/mutants/mutants.tsv whose unit is listed in MUTANT_UNITS
+# Mutant runs: every row of dv/mutants/mutants.tsv whose unit is in MUTANT_UNITS
 MUTANT_UNITS ?= bae_lane_rx bae_input_capture bae_sequencer bae_weight_store bae_fcmd_decoder \
   bae_i2c_bus bae_i2c_regs bae_conv_layer bae_dense_layer bae_mac_array bae_framer
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_BUILD := $(BUILD_DIR)/mutants
 
-.PHONY: mutants
+# Given to make in every copy. The copies run side by side, so each builds with
+# one thread and without coverage, and a variable that a makefile does not use
+# is harmless. The OPT_ variables reach the C++ build that Verilator runs, where
+# -O0 halves the compile time and costs less than it saves on these short runs.
+MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
+  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-MUTANT_ROWS = grep -v '^\#' dv/mutants/mutants.tsv | awk -F'\t' 'NR > 1' | \
-  awk -F'\t' -v units="$(MUTANT_UNITS)" 'BEGIN { split(units, list, " "); for (u in list) keep[list[u]] = 1 } keep[$$3]'
+# Tests whose benches take longest to build start first, and so do their rows
+MUTANT_SLOW_TESTS ?= unit-store
 
-# Each test first runs on an unchanged copy; a mutant counts only against a test that passes there
+# Rows as id:test, read when make starts
+MUTANT_ROWS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
+  'BEGIN { split(units, list, " "); for (u in list) keep[list[u]] = 1 } \
+   !/^\#/ && $$1 != "id" && keep[$$3] { print $$1 ":" $$7 }' $(MUTANT_TABLE))
+MUTANT_ROWS_ORDERED := $(filter $(addprefix %:,$(MUTANT_SLOW_TESTS)),$(MUTANT_ROWS)) \
+  $(filter-out $(addprefix %:,$(MUTANT_SLOW_TESTS)),$(MUTANT_ROWS))
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS_ORDERED),$(firstword $(subst :, ,$(row))))
+MUTANT_ALL_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))
+MUTANT_TESTS := $(filter $(MUTANT_SLOW_TESTS),$(MUTANT_ALL_TESTS)) \
+  $(filter-out $(MUTANT_SLOW_TESTS),$(MUTANT_ALL_TESTS))
+
+MUTANT_BASE_RESULTS := $(addprefix $(MUTANT_BUILD)/results/base-,$(MUTANT_TESTS))
+MUTANT_RESULTS := $(addprefix $(MUTANT_BUILD)/results/,$(MUTANT_IDS))
+MUTANT_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+export MUTANT_TABLE MUTANT_BUILD MUTANT_MAKE_FLAGS
+
+.PHONY: mutants $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS)
+
+# Each test runs on an unchanged copy first, and its rows start when it is done
+$(MUTANT_BASE_RESULTS): $(MUTANT_BUILD)/results/base-%:
+	@dv/mutants/run.sh base $* > /dev/null
+	@cat $@
+
+define MUTANT_ROW_RULE
+$(MUTANT_BUILD)/results/$(1): $(MUTANT_BUILD)/results/base-$(2)
+	@dv/mutants/run.sh $(1) > /dev/null
+	@cat $$@
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call MUTANT_ROW_RULE,$(firstword $(subst :, ,$(row))),$(lastword $(subst :, ,$(row))))))
+
 mutants:
-	@mkdir -p $(BUILD_DIR)/mutants
-	@$(MUTANT_ROWS) | cut -f 7 | sort -u | xargs -P $(MUTANT_JOBS) -I {} dv/mutants/run.sh base {} \
-	  | tee $(BUILD_DIR)/mutants/base.txt
-	@$(MUTANT_ROWS) | cut -f 1 | xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | sort -n \
-	  | tee $(BUILD_DIR)/mutants/results.txt
-	@python3 dv/mutants/summary.py $(BUILD_DIR)/mutants/base.txt $(BUILD_DIR)/mutants/results.txt
+	@test -n "$(MUTANT_ROWS)" || { echo "mutants: no rows in $(MUTANT_TABLE)"; exit 1; }
+	@rm -rf $(MUTANT_BUILD)/results
+	@start=$$(date +%s); \
+	$(MUTANT_MAKE) -k -j $(MUTANT_JOBS) $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) || true; \
+	echo "mutant runs took $$(($$(date +%s) - start)) s with $(MUTANT_JOBS) jobs"
+	@python3 dv/mutants/summary.py --base $(MUTANT_BASE_RESULTS) --rows $(MUTANT_RESULTS)
+
+# One small-build top-level case as a test of its own, for rows that name it.
+# The result file is checked as well, because test-top passes a case that is
+# missing, runs in no small build or is a known failure.
+test-top-small-%:
+	@test -f dv/tests/cases/$*.py || { echo "no top-level case $*"; exit 1; }
+	@$(MAKE) --no-print-directory test-top-small TOP_CASES=$*
+	@test "$$(cat build/tests/small/$*/result 2>/dev/null)" = pass

@@ -1,50 +1,91 @@
-"""Summarize a mutant run; a survivor fails unless it is waived in waivers.tsv."""
+"""Summarize a mutant run. Every row must be killed or waived, and at most two rows are waived."""
+import argparse
 import pathlib
 import sys
 
-base = pathlib.Path(sys.argv[1]).read_text().split('\n')
-results = pathlib.Path(sys.argv[2]).read_text().split('\n')
+MAX_WAIVERS = 2
+
+parser = argparse.ArgumentParser()
+parser.add_argument('--base', nargs='*', default=[], help='result files of the unchanged runs')
+parser.add_argument('--rows', nargs='*', default=[], help='result files of the mutant rows')
+arguments = parser.parse_args()
+
+failed = 0
+
+
+def complain(message):
+    global failed
+    print(message)
+    failed += 1
+
+
+def read_result(path):
+    try:
+        text = pathlib.Path(path).read_text().strip()
+    except OSError:
+        return None
+    return text.split() if text and '\n' not in text else None
+
+
+# Unchanged runs
+test_seconds = {}
 broken_tests = set()
-for line in filter(None, base):
-    fields = line.split()
-    if len(fields) != 3 or fields[0] != 'base':
-        print(f'unparsed baseline: {line}')
-        broken_tests.add(line)
-    elif fields[2] != 'passed':
-        print(f'test fails without a mutant, its mutants do not count: {fields[1]}')
-        broken_tests.add(fields[1])
+for path in arguments.base:
+    fields = read_result(path)
+    test = pathlib.Path(path).name.removeprefix('base-')
+    if fields is None or len(fields) != 4 or fields[0] != 'base':
+        complain(f'no usable result from the unchanged run of {test} ({path})')
+        broken_tests.add(test)
+        continue
+    test_seconds[test] = int(fields[3])
+    if fields[2] != 'passed':
+        complain(f'{test} is {fields[2]} without a mutant, its rows do not count '
+                 f'(log in build/mutants/base/{test}/test.log)')
+        broken_tests.add(test)
+
+# Waivers
 waiver_file = pathlib.Path(__file__).with_name('waivers.tsv')
 waived = {}
-if waiver_file.exists():
-    for line in waiver_file.read_text().split('\n'):
-        if line and not line.startswith('#'):
-            identifier, reason = line.split('\t', 1)
-            waived[identifier] = reason
-
-counts = {'killed': 0, 'survived': 0, 'waived': 0, 'no-build': 0, 'gone': 0, 'untested': 0}
-failed = 0
-for line in filter(None, results):
-    fields = line.split()
-    outcome = fields[1] if len(fields) > 1 else 'unparsed'
-    if outcome == 'survived' and fields[0] in waived:
-        outcome = 'waived'
-    if len(fields) > 2 and fields[2] in broken_tests:
-        outcome = 'untested'
-    if outcome not in counts:
-        print(f'unparsed result: {line}')
-        failed += 1
+for line in waiver_file.read_text().split('\n') if waiver_file.exists() else []:
+    if not line or line.startswith('#'):
         continue
+    identifier, _, reason = line.partition('\t')
+    if not reason.strip():
+        complain(f'waiver without a reason: {line}')
+    waived[identifier] = reason
+if len(waived) > MAX_WAIVERS:
+    complain(f'{len(waived)} rows waived, at most {MAX_WAIVERS} are allowed')
+
+# Mutant rows
+counts = dict.fromkeys(['killed', 'waived', 'survived', 'no-build', 'timeout', 'gone', 'untested'], 0)
+runs = []
+for path in arguments.rows:
+    fields = read_result(path)
+    identifier = pathlib.Path(path).name
+    if fields is None or len(fields) != 4 or fields[1] not in counts:
+        complain(f'no usable result for row {identifier} ({path})')
+        continue
+    outcome, test, seconds = fields[1], fields[2], int(fields[3])
+    runs.append((seconds, identifier, test))
+    if test in broken_tests:
+        outcome = 'untested'
+    if outcome == 'survived' and identifier in waived:
+        outcome = 'waived'
+    if outcome == 'killed' and identifier in waived:
+        print(f'row {identifier} is killed, its waiver can go')
     counts[outcome] += 1
     if outcome == 'survived':
-        print(f'survivor: {line}')
-        failed += 1
-    if outcome == 'untested':
-        print(f'not counted, its test fails without the mutant: {line}')
-        failed += 1
-    if outcome in ('no-build', 'gone'):
-        print(f'row to remove from the table: {line}')
-        failed += 1
+        complain(f'survivor: row {identifier} against {test} (log in build/mutants/{identifier}/test.log)')
+    elif outcome == 'timeout':
+        complain(f'time-out, which is no kill: row {identifier} against {test} after {seconds} s')
+    elif outcome == 'untested':
+        complain(f'not counted, {test} fails without the mutant: row {identifier}')
+    elif outcome in ('no-build', 'gone'):
+        complain(f'row {identifier} is {outcome} and leaves the table')
 
+print('slowest runs: ' + ', '.join(f'row {identifier} {seconds} s ({test})'
+                                    for seconds, identifier, test in sorted(runs, reverse=True)[:5]))
+print('unchanged runs: ' + ', '.join(f'{test} {seconds} s' for test, seconds in sorted(test_seconds.items())))
 print(', '.join(f'{name} {count}' for name, count in counts.items()))
 print(f'mutants: {counts["killed"] + counts["waived"]} passed, {failed} failed')
-sys.exit(1 if failed else 0)
+sys.exit(1 if failed or not arguments.rows else 0)
