@@ -1,30 +1,51 @@
 # Formal proofs and their simulation counterparts, run from the repository root
 SBY ?= sby
 VERILATOR ?= verilator
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_BUILD := build/formal
 FORMAL_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
-# Proofs, as <sby file>.<task>
+# Proofs, as <sby file>.<task>, one a line
 FORMAL_PROOFS := \
-  tmr_reg.copy0 tmr_reg.copy1 tmr_reg.copy2 \
-  sequencer_voter.small_copy0 sequencer_voter.small_copy1 sequencer_voter.small_copy2 \
-  sequencer_voter.large_copy0 sequencer_voter.large_copy1 sequencer_voter.large_copy2 \
-  store_voter.copy0 store_voter.copy1 store_voter.copy2 \
-  recovery.small_prove recovery.large_prove recovery.small_cover \
-  latency.frames latency.lane latency.cover
+  tmr_reg.copy0 \
+  tmr_reg.copy1 \
+  tmr_reg.copy2 \
+  sequencer_voter.small_copy0 \
+  sequencer_voter.small_copy1 \
+  sequencer_voter.small_copy2 \
+  sequencer_voter.large_copy0 \
+  sequencer_voter.large_copy1 \
+  sequencer_voter.large_copy2 \
+  store_voter.copy0 \
+  store_voter.copy1 \
+  store_voter.copy2 \
+  recovery.small_prove \
+  recovery.large_prove \
+  recovery.small_cover \
+  latency.frames \
+  latency.lane \
+  latency.cover
 
-# Simulation runs, as <harness>_<build>
+# Simulation runs, as <harness>_<build>, one a line
 FORMAL_SIMS := \
-  tmr_reg_check_small sequencer_miter_small sequencer_miter_large weight_store_miter_small \
-  sequencer_recovery_small sequencer_recovery_large latency_check_small
+  tmr_reg_check_small \
+  sequencer_miter_small \
+  sequencer_miter_large \
+  weight_store_miter_small \
+  sequencer_recovery_small \
+  sequencer_recovery_large \
+  latency_check_small
 
 FORMAL_PROOF_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_PROOFS))
 FORMAL_SIM_RESULTS := $(addprefix $(FORMAL_BUILD)/results/sim_,$(FORMAL_SIMS))
 
+# Threads of one simulation build. The builds run beside the proofs, which
+# already fill the machine.
+FORMAL_SIM_THREADS ?= 1
+
 # The testbenches write into the design's copies, which Verilator reports as
 # a second driver of those flops.
-FORMAL_SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-MULTIDRIVEN \
+FORMAL_SIM_FLAGS := --binary --timing --assert -j $(FORMAL_SIM_THREADS) -Wno-fatal -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique
 FORMAL_SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+11
 
@@ -48,25 +69,28 @@ $(FORMAL_PROOF_RESULTS): $(FORMAL_BUILD)/results/%:
 	@mkdir -p $(@D)
 	@rm -rf $@ $(FORMAL_TASK_DIR)
 	@mkdir -p $(FORMAL_TASK_DIR)
-	@(cd formal && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(FORMAL_TASK_DIR))/$(basename $*) \
+	@start=$$(date +%s); \
+	(cd formal && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(FORMAL_TASK_DIR))/$(basename $*) \
 	  $(basename $*).sby $(FORMAL_TASK)) > $(FORMAL_WORK).log 2>&1; \
 	status=$$(cut -d ' ' -f 1 $(FORMAL_WORK)/status 2>/dev/null); \
-	if [ "$$status" = PASS ]; then echo pass > $@; echo "pass  $*"; \
-	else echo fail > $@; echo "FAIL  $*  ($${status:-no status}, log in $(FORMAL_WORK))"; fi
+	seconds=$$(($$(date +%s) - start)); \
+	if [ "$$status" = PASS ]; then echo pass > $@; echo "pass  $*  ($$seconds s)"; \
+	else echo fail > $@; echo "FAIL  $*  ($${status:-no status} after $$seconds s, log in $(FORMAL_WORK))"; fi
 
 # One simulation: build, run, and look for the closing PASS line
 $(FORMAL_SIM_RESULTS): $(FORMAL_BUILD)/results/sim_%:
 	@mkdir -p $(@D) $(FORMAL_BUILD)/sim/$*
 	@rm -f $@
-	@if $(VERILATOR) $(FORMAL_SIM_FLAGS) $(call FORMAL_SIM_ASSERTIONS,$*) \
+	@start=$$(date +%s); \
+	if $(VERILATOR) $(FORMAL_SIM_FLAGS) $(call FORMAL_SIM_ASSERTIONS,$*) \
 	     -f rtl/bae_$(lastword $(subst _, ,$*)).f --top-module $(call FORMAL_BENCH,$*)_tb \
 	     --Mdir $(FORMAL_BUILD)/sim/$* formal/$(call FORMAL_BENCH,$*).sv \
 	     formal/sim/$(call FORMAL_BENCH,$*)_tb.sv > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
 	  && $(FORMAL_BUILD)/sim/$*/V$(call FORMAL_BENCH,$*)_tb $(FORMAL_SIM_RUN_FLAGS) \
 	     > $(FORMAL_BUILD)/sim/$*/sim.log 2>&1 \
 	  && grep -qx PASS $(FORMAL_BUILD)/sim/$*/sim.log; \
-	then echo pass > $@; echo "pass  sim $*"; \
-	else echo fail > $@; echo "FAIL  sim $*  (logs in $(FORMAL_BUILD)/sim/$*)"; fi
+	then echo pass > $@; echo "pass  sim $*  ($$(($$(date +%s) - start)) s)"; \
+	else echo fail > $@; echo "FAIL  sim $*  (after $$(($$(date +%s) - start)) s, logs in $(FORMAL_BUILD)/sim/$*)"; fi
 
 # Closing line over the given results
 define FORMAL_SUMMARY
