@@ -36,8 +36,15 @@ FORMAL_SIMS := \
   sequencer_recovery_large \
   latency_check_small
 
+# Runs that take longest start first, so that they do not finish last. A name
+# that is not in the lists above is ignored.
+FORMAL_FIRST ?= latency.frames recovery.large_prove latency.cover sim_weight_store_miter_small \
+  sim_latency_check_small
+
 FORMAL_PROOF_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_PROOFS))
 FORMAL_SIM_RESULTS := $(addprefix $(FORMAL_BUILD)/results/sim_,$(FORMAL_SIMS))
+FORMAL_FIRST_RESULTS = $(filter $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_FIRST)),$(1)) \
+  $(filter-out $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_FIRST)),$(1))
 
 # Threads of one simulation build. The builds run beside the proofs, which
 # already fill the machine.
@@ -103,14 +110,19 @@ define FORMAL_SUMMARY
 	test $$failed -eq 0
 endef
 
+# Parallel runs, then the closing line
+define FORMAL_RUN
+	@start=$$(date +%s); \
+	$(FORMAL_MAKE) -k -j $(FORMAL_JOBS) $(call FORMAL_FIRST_RESULTS,$(1)) || true; \
+	echo "formal runs took $$(($$(date +%s) - start)) s with $(FORMAL_JOBS) jobs"
+	@$(call FORMAL_SUMMARY,$(1))
+endef
+
 formal:
-	@$(FORMAL_MAKE) -k -j $(FORMAL_JOBS) $(FORMAL_PROOF_RESULTS) $(FORMAL_SIM_RESULTS) || true
-	@$(call FORMAL_SUMMARY,$(FORMAL_PROOF_RESULTS) $(FORMAL_SIM_RESULTS))
+	$(call FORMAL_RUN,$(FORMAL_PROOF_RESULTS) $(FORMAL_SIM_RESULTS))
 
 formal-proofs:
-	@$(FORMAL_MAKE) -k -j $(FORMAL_JOBS) $(FORMAL_PROOF_RESULTS) || true
-	@$(call FORMAL_SUMMARY,$(FORMAL_PROOF_RESULTS))
+	$(call FORMAL_RUN,$(FORMAL_PROOF_RESULTS))
 
 formal-sim:
-	@$(FORMAL_MAKE) -k -j $(FORMAL_JOBS) $(FORMAL_SIM_RESULTS) || true
-	@$(call FORMAL_SUMMARY,$(FORMAL_SIM_RESULTS))
+	$(call FORMAL_RUN,$(FORMAL_SIM_RESULTS))
