@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults for the mutant table. Run once; later draws only append rows.
-# usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# usage: dv/mutants/draw.sh COUNT SEED [control|data|both] >> dv/mutants/mutants.tsv
 set -eu
 count=${1:-30}
 seed=${2:-1}
+kinds=${3:-both}
 
-control_files="bae_lane_rx bae_sequencer bae_weight_store bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
+control_files="bae_lane_rx bae_sequencer bae_weight_store bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
 data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_framer"
 
 # Fixed operator list, tried in this order on each drawn line
@@ -35,14 +36,23 @@ candidates() {
     grep -nE "==|!=|&&|\|\||\+ 1| < | > |1'b[01]| & | \| | \^ |!|~" "rtl/$unit.sv" |
       grep -vE 'BAE_ASSERT|\|->|\|=>|for \(|^\s*[0-9]+:\s*//|assert|import|localparam|parameter|input|output|logic|module|<= *\S+;$' |
       sed "s|^|$unit:|"
-  done
+  done | taken_out
+}
+
+# Lines that already have a row in the table are not drawn again
+taken_out() {
+  local table
+  table=$(dirname "$0")/mutants.tsv
+  awk -F'\t' 'NR == FNR { if ($1 ~ /^[0-9]+$/) { text = $5; gsub(/^ +| +$/, "", text); taken[$3 ":" text] = 1 }; next }
+    { split($0, part, ":"); text = $0; sub(/^[^:]*:[^:]*:/, "", text); gsub(/^ +| +$/, "", text)
+      if (!((part[1] ":" text) in taken)) print }' "$table" -
 }
 
 test_of() {
   case $1 in
     bae_lane_rx | bae_input_capture) echo unit-capture ;;
     bae_sequencer) echo unit-sequencer ;;
-    bae_weight_store) echo unit-store ;;
+    bae_weight_store | bae_weight_segment) echo unit-store ;;
     bae_fcmd_decoder) echo unit-fcmd ;;
     bae_i2c_bus | bae_i2c_regs) echo unit-i2c ;;
     bae_conv_layer | bae_dense_layer | bae_mac_array) echo unit-mac ;;
@@ -71,5 +81,11 @@ draw() {
     done | head -n "$number"
 }
 
-draw control "$control_files" $((count / 2))
-draw data "$data_files" $((count - count / 2))
+case $kinds in
+  control) draw control "$control_files" "$count" ;;
+  data) draw data "$data_files" "$count" ;;
+  *)
+    draw control "$control_files" $((count / 2))
+    draw data "$data_files" $((count - count / 2))
+    ;;
+esac
