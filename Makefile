@@ -8,12 +8,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test unit ci clean
+.PHONY: all lint lint-verilator lint-slang elab ci clean
 
 all: lint elab test
-
-# Self-checking unit and top-level tests
-test: unit test-top
 
 # Lint: Verilator -Wall and slang on each build
 lint: lint-verilator lint-slang
@@ -38,24 +35,27 @@ elab:
 	  BAE_BUILD=$$b $(YOSYS) -q -c syn/elab.tcl || exit 1; \
 	done
 
+# Tests: unit tests, top-level cases and coverage (make test, unit, unit-<name>,
+# test-top, test-long, coverage)
+include dv/coverage/coverage.mk
+include dv/tests.mk
 include $(wildcard dv/unit/*/unit.mk)
--include dv/tests.mk
+$(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_TARGET_RULE,$(unit))))
+
 -include syn/synth.mk
 -include formal/formal.mk
 include dv/mutants/mutants.mk
 
-UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
-
-unit: $(UNIT_TARGETS)
-
-# Everything CI runs; each step reports, and the run fails if any step fails
-CI_STEPS ?= lint elab unit test-top formal mutants
+# Everything CI runs; each step reports, and the run fails if any step fails.
+# Coverage comes right after test, whose runs and data it reuses.
+CI_STEPS ?= lint elab test coverage formal mutants
+CI_JOBS ?= $(shell nproc)
 
 ci:
 	@passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  echo "=== $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  if $(MAKE) --no-print-directory -j $(CI_JOBS) $$step; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "=== $$step FAILED"; fi; \
 	done; \
 	echo "ci: $$passed passed, $$failed failed"; \

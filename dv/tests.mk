@@ -1,10 +1,56 @@
-# Top-level tests: one testbench per build, each case in the builds it names
+# Testbench builds and runs: unit tests, top-level cases and their summaries
 VERILATOR ?= verilator
 PYTHON ?= python3
 
+# Threads of one Verilator build, which make -j multiplies
+VERILATOR_JOBS ?= 2
+
+# Jobs of the runs when given, otherwise those of the calling make
+TOP_JOBS ?=
+RUN_JOBS = $(if $(TOP_JOBS),-j $(TOP_JOBS))
+
+.PHONY: FORCE
+FORCE:
+
+# One testbench build: $(1) folder, $(2) binary, $(3) Verilator arguments,
+# $(4) prerequisites. A failed build leaves no binary, so its runs leave no
+# result. The flags file changes only with the arguments, so a change of
+# BAE_COVERAGE or of a flag rebuilds the testbench.
+define TB_BUILD_RULE
+$(1)/$(2): $(4) $(1)/flags.txt
+	@mkdir -p $(1)
+	@rm -f $$@
+	@echo "verilate $(1)"
+	@$(VERILATOR) -j $(VERILATOR_JOBS) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	  || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
+
+$(1)/flags.txt: FORCE
+	@mkdir -p $(1)
+	@echo '$(3)' | cmp -s - $$@ || echo '$(3)' > $$@
+endef
+
+# Unit tests
+# Each unit.mk builds its testbench once per build and adds one rule per run:
+# $(1) unit, $(2) build, $(3) run, $(4) binary, $(5) run arguments.
+UNIT_RESULTS :=
+
+define UNIT_RUN_RULE
+UNIT_RESULTS_$(1) += build/unit/$(1)/$(2)/$(3)/result
+UNIT_RESULTS += build/unit/$(1)/$(2)/$(3)/result
+
+build/unit/$(1)/$(2)/$(3)/result: $(4)
+	@mkdir -p $$(@D)
+	@rm -f $$@ $$(@D)/coverage.dat
+	@if $(4) $(5) $(call SIM_COVERAGE_ARGS,$$(@D)) > $$(@D)/sim.log 2>&1; \
+	then echo pass > $$@; echo "pass  unit $(1) $(2) $(3)"; \
+	else echo fail > $$@; tail -n 20 $$(@D)/sim.log; echo "FAIL  unit $(1) $(2) $(3)  (log in $$(@D))"; fi
+endef
+
+UNIT_NAMES = $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
+
+# Top-level tests: one testbench per build, each case in the builds it names
 TOP_BUILDS := large small
 TOP_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.py))))
-TOP_JOBS ?= $(shell nproc)
 
 TB_SOURCES := \
   dv/tb/bae_deserializer.sv \
@@ -13,40 +59,45 @@ TB_SOURCES := \
   dv/tb/bae_i2c_master.sv \
   dv/tb/bae_store_backdoor.sv \
   dv/tb/bae_upset_injector.sv \
+  dv/tb/bae_cover.sv \
+  dv/tb/bae_i2c_cover.sv \
   dv/tb/bae_tb.sv
 
 # Warnings in the testbench models go to build.log and do not stop the build,
 # because the RTL is linted on its own with -Wall.
-TB_FLAGS := --binary -j 0 --timescale 1ns/100fs --top-module bae_tb \
-  --x-initial unique --x-assign unique --assert +define+BAE_ASSERTIONS_ON -Wno-fatal
+TB_FLAGS = --binary --timescale 1ns/100fs --top-module bae_tb \
+  --x-initial unique --x-assign unique --assert +define+BAE_ASSERTIONS_ON -Wno-fatal \
+  $(SIM_COVERAGE_FLAGS)
 
 # Cases that run with upsets injected
 TOP_PLUSARGS_upset_injection := +upset_period=200 +upset_seed=6021
 
-TOP_RESULTS := $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),build/tests/$(build)/$(case)/result))
-
-.PHONY: test-top tb-large tb-small $(TOP_RESULTS)
+.PHONY: test unit test-top test-long test-top-small tb-large tb-small
 
 tb-large: build/tb-large/bae_tb
 tb-small: build/tb-small/bae_tb
 
 # The injector's list of protected copies is taken from the elaborated design
-build/tb-%/bae_tb: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py
+build/tb-%/bae_upset_targets.svh: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) dv/tb/bae_upset_targets.py
 	@mkdir -p $(@D)
-	$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $(@D)/bae_upset_targets.svh
-	$(VERILATOR) $(TB_FLAGS) -f rtl/bae_$*.f +incdir+$(@D) $(TB_SOURCES) -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $@
+
+$(foreach build,$(TOP_BUILDS),$(eval $(call TB_BUILD_RULE,build/tb-$(build),bae_tb,\
+  $(TB_FLAGS) -f rtl/bae_$(build).f +incdir+build/tb-$(build) $(TB_SOURCES),\
+  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) \
+  build/tb-$(build)/bae_upset_targets.svh dv/coverage/coverage.vlt)))
 
 # One case on one build: scenario, simulation from a random initial state, model
 define TOP_CASE_RULE
-build/tests/$(1)/$(2)/result: build/tb-$(1)/bae_tb
+build/tests/$(1)/$(2)/result: build/tb-$(1)/bae_tb dv/tests/cases/$(2).py dv/model/scenario.py \
+  dv/model/bae_model.py
 	@mkdir -p $$(@D)
-	@rm -f $$(@D)/scenario.txt $$(@D)/trace.txt $$(@D)/upsets.txt
+	@rm -f $$@ $$(@D)/scenario.txt $$(@D)/trace.txt $$(@D)/upsets.txt $$(@D)/coverage.dat
 	@seed=$$$$(printf '%s' "$(1)/$(2)" | cksum | cut -d ' ' -f 1); \
 	if $(PYTHON) dv/model/scenario.py dv/tests/cases/$(2).py $(1) $$(@D)/scenario.txt \
 	     > $$(@D)/scenario.log 2>&1 \
 	  && build/tb-$(1)/bae_tb +scenario=$$(@D)/scenario.txt +trace=$$(@D)/trace.txt \
-	     +upset_log=$$(@D)/upsets.txt $(TOP_PLUSARGS_$(2)) \
+	     +upset_log=$$(@D)/upsets.txt $(TOP_PLUSARGS_$(2)) $(call SIM_COVERAGE_ARGS,$$(@D)) \
 	     +verilator+rand+reset+2 +verilator+seed+$$$$((seed % 1000000 + 1)) > $$(@D)/sim.log 2>&1 \
 	  && $(PYTHON) dv/model/bae_model.py $$(@D)/scenario.txt $$(@D)/trace.txt --upsets $$(@D)/upsets.txt \
 	     > $$(@D)/model.log 2>&1; \
@@ -56,42 +107,75 @@ endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
 
-# Each case names the builds it runs in. A case that cannot say so runs in
-# both and fails there, and a case whose testbench does not build leaves no
-# result, which also counts as failed.
-test-top:
-	@rm -f $(TOP_RESULTS)
-	@test -n "$(TOP_CASES)" || { echo "no top-level cases in dv/tests/cases"; echo "0 passed, 1 failed"; exit 1; }
-	@results=""; \
-	for case in $(TOP_CASES); do \
-	  builds=$$($(PYTHON) dv/model/scenario.py --builds dv/tests/cases/$$case.py 2>/dev/null) || builds="$(TOP_BUILDS)"; \
-	  for build in $$builds; do \
-	    long=no; grep -q "^$$build/$$case " dv/tests/long_cases.txt && long=yes; \
-	    [ "$$long" = "$(TOP_LONG)" ] || continue; \
-	    case " $(TOP_BUILDS) " in *" $$build "*) results="$$results build/tests/$$build/$$case/result" ;; esac; \
-	  done; \
-	done; \
-	$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $$results || true; \
-	passed=0; failed=0; known=0; \
-	for result in $$results; do \
-	  name=$${result#build/tests/}; name=$${name%/result}; \
-	  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
-	  elif grep -q "^$$name " dv/tests/known_failures.txt 2>/dev/null; then \
-	    known=$$((known + 1)); echo "known failure: $$name"; \
-	  else failed=$$((failed + 1)); fi; \
-	done; \
-	echo "$$known known failures (dv/tests/known_failures.txt)"; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
-
-# Runs listed in dv/tests/long_cases.txt are left to test-long
+# Shell steps shared by the targets below.
+# TOP_RUNS lists build/tests/<build>/<case>/result for every case in each
+# build it names, in TOP_BUILDS, and either only the long runs (TOP_LONG=yes)
+# or none of them. A case that cannot say its builds runs in both.
 TOP_LONG ?= no
 
-.PHONY: test-long
+define TOP_RUNS
+$$($(PYTHON) dv/model/scenario.py --runs $(addprefix dv/tests/cases/,$(addsuffix .py,$(TOP_CASES))) \
+  | while read -r run; do \
+      long=no; grep -q "^$$run " dv/tests/long_cases.txt && long=yes; \
+      [ "$$long" = "$(TOP_LONG)" ] || continue; \
+      case " $(TOP_BUILDS) " in *" $${run%%/*} "*) echo "build/tests/$$run/result" ;; esac; \
+    done)
+endef
+
+# Removes the results in $$results with their coverage data and makes them again
+define RUN_RESULTS
+for result in $$results; do rm -f $$result $${result%/result}/coverage.dat; done; \
+$(MAKE) --no-print-directory -k $(RUN_JOBS) $$results || true
+endef
+
+# Counts the results in $$results. A missing result (testbench not built)
+# is a failure, and top-level runs in dv/tests/known_failures.txt are reported
+# without failing.
+define RESULT_SUMMARY
+passed=0; failed=0; known=0; \
+for result in $$results; do \
+  name=$${result#build/tests/}; name=$${name%/result}; \
+  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
+  elif grep -q "^$$name " dv/tests/known_failures.txt 2>/dev/null; then \
+    known=$$((known + 1)); echo "known failure: $$name"; \
+  else failed=$$((failed + 1)); echo "failed: $${result%/result}"; fi; \
+done; \
+echo "$$known known failures (dv/tests/known_failures.txt)"; \
+echo "$$passed passed, $$failed failed"; \
+test $$failed -eq 0 && test $$passed -gt 0
+endef
+
+# Every unit test and top-level case in one make, so they all run in
+# parallel. The top-level runs go first, because the large testbench takes
+# longest to build.
+test:
+	@results="$(TOP_RUNS) $(UNIT_RESULTS)"; \
+	$(RUN_RESULTS); \
+	$(RESULT_SUMMARY)
+
+unit:
+	@results="$(UNIT_RESULTS)"; \
+	$(RUN_RESULTS); \
+	$(RESULT_SUMMARY)
+
+define UNIT_TARGET_RULE
+.PHONY: unit-$(1)
+unit-$(1):
+	@results="$$(UNIT_RESULTS_$(1))"; \
+	$$(RUN_RESULTS); \
+	$$(RESULT_SUMMARY)
+endef
+
+test-top:
+	@results="$(TOP_RUNS)"; \
+	test -n "$$results" || { echo "no top-level runs from dv/tests/cases"; echo "0 passed, 1 failed"; exit 1; }; \
+	$(RUN_RESULTS); \
+	$(RESULT_SUMMARY)
+
+# Runs listed in dv/tests/long_cases.txt are left to test-long
 test-long:
 	@$(MAKE) --no-print-directory test-top TOP_LONG=yes
 
 # The small build alone, for mutant runs
-.PHONY: test-top-small
 test-top-small:
 	@$(MAKE) --no-print-directory test-top TOP_BUILDS=small

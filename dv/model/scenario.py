@@ -356,8 +356,25 @@ def builds_of(module):
     return tuple(getattr(module, "BUILDS", ("large", "small")))
 
 
+def print_runs(paths):
+    """Prints build/case for every build of every case. A case that cannot
+    be loaded is listed in both builds, where it fails."""
+    for path in paths:
+        try:
+            builds = builds_of(load_case(path))
+        except Exception:
+            builds = tuple(bae_model.SHAPES)
+        for build_name in builds:
+            print(f"{build_name}/{Path(path).stem}")
+    return 0
+
+
 def main(arguments=None):
-    parser = argparse.ArgumentParser(description=__doc__)
+    arguments = sys.argv[1:] if arguments is None else arguments
+    if arguments[:1] == ["--runs"]:
+        return print_runs(arguments[1:])
+
+    parser = argparse.ArgumentParser(description=__doc__, epilog="scenario.py --runs CASE... prints build/case for every run of the cases")
     parser.add_argument("case", help="case description (dv/tests/cases/NAME.py)")
     parser.add_argument("build", nargs="?", choices=list(bae_model.SHAPES))
     parser.add_argument("output", nargs="?", help="scenario file to write")

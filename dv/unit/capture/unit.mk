@@ -1,27 +1,17 @@
 # Input capture unit test, large and small builds
 
-BUILD_DIR ?= build
-VERILATOR ?= verilator
-CAPTURE_BUILD_DIR := $(BUILD_DIR)/capture
 CAPTURE_SOURCES := rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv \
 	rtl/bae_lane_rx.sv rtl/bae_input_capture.sv dv/unit/capture/bae_capture_tb_pkg.sv \
 	dv/unit/capture/bae_capture_tb.sv
-CAPTURE_VERILATOR_FLAGS := --binary --timing --assert -Irtl +define+BAE_ASSERTIONS_ON \
+CAPTURE_FLAGS = --binary --assert -Irtl +define+BAE_ASSERTIONS_ON \
 	--top-module bae_capture_tb --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	--build-jobs 0
-CAPTURE_RUN_FLAGS := +verilator+rand+reset+2
+	$(SIM_COVERAGE_FLAGS)
+CAPTURE_DEFINES_large :=
+CAPTURE_DEFINES_small := +define+BAE_SMALL
 
-.PHONY: unit-capture
-unit-capture: $(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb $(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb
-	$(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb $(CAPTURE_RUN_FLAGS) +seed=1
-	$(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb $(CAPTURE_RUN_FLAGS) +seed=2
-	$(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb $(CAPTURE_RUN_FLAGS) +seed=1
-	$(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb $(CAPTURE_RUN_FLAGS) +seed=2
+$(foreach build,large small,$(eval $(call TB_BUILD_RULE,build/unit/capture/$(build),Vbae_capture_tb,\
+	$(CAPTURE_FLAGS) $(CAPTURE_DEFINES_$(build)) $(CAPTURE_SOURCES),\
+	$(CAPTURE_SOURCES) rtl/bae_assert.svh dv/unit/capture/unit.mk)))
 
-$(CAPTURE_BUILD_DIR)/large/Vbae_capture_tb: $(CAPTURE_SOURCES) rtl/bae_assert.svh dv/unit/capture/unit.mk
-	@mkdir -p $(@D)
-	$(VERILATOR) $(CAPTURE_VERILATOR_FLAGS) --Mdir $(@D) $(CAPTURE_SOURCES)
-
-$(CAPTURE_BUILD_DIR)/small/Vbae_capture_tb: $(CAPTURE_SOURCES) rtl/bae_assert.svh dv/unit/capture/unit.mk
-	@mkdir -p $(@D)
-	$(VERILATOR) $(CAPTURE_VERILATOR_FLAGS) +define+BAE_SMALL --Mdir $(@D) $(CAPTURE_SOURCES)
+$(foreach build,large small,$(foreach seed,1 2,$(eval $(call UNIT_RUN_RULE,capture,$(build),seed$(seed),\
+	build/unit/capture/$(build)/Vbae_capture_tb,+verilator+rand+reset+2 +seed=$(seed)))))

@@ -1,6 +1,4 @@
-# Fast-command decoder unit test, run from the repository root
-
-FCMD_BUILD := build/fcmd
+# Fast-command decoder unit test. The decoder does not depend on the build.
 
 FCMD_SOURCES := \
 	dv/unit/fcmd/bae_fcmd_tb.vlt \
@@ -13,9 +11,8 @@ FCMD_SOURCES := \
 	dv/tb/bae_fcmd_source.sv \
 	dv/unit/fcmd/bae_fcmd_tb.sv
 
-FCMD_VERILATOR_FLAGS := \
+FCMD_FLAGS = \
 	--binary \
-	--timing \
 	--assert \
 	--timescale 1ns/1ps \
 	--x-initial unique \
@@ -23,11 +20,10 @@ FCMD_VERILATOR_FLAGS := \
 	+define+BAE_ASSERTIONS_ON \
 	+incdir+rtl \
 	--top-module bae_fcmd_tb \
-	--Mdir $(FCMD_BUILD)/obj \
-	-o bae_fcmd_tb
+	$(SIM_COVERAGE_FLAGS)
 
-.PHONY: unit-fcmd
-unit-fcmd:
-	mkdir -p $(FCMD_BUILD)
-	verilator $(FCMD_VERILATOR_FLAGS) $(FCMD_SOURCES)
-	$(FCMD_BUILD)/obj/bae_fcmd_tb +verilator+rand+reset+2 +verilator+seed+7
+$(eval $(call TB_BUILD_RULE,build/unit/fcmd/large,bae_fcmd_tb,$(FCMD_FLAGS) $(FCMD_SOURCES),\
+	$(FCMD_SOURCES) rtl/bae_assert.svh dv/unit/fcmd/unit.mk))
+
+$(eval $(call UNIT_RUN_RULE,fcmd,large,seed7,build/unit/fcmd/large/bae_fcmd_tb,\
+	+verilator+rand+reset+2 +verilator+seed+7))

@@ -5,6 +5,7 @@ module bae_i2c_target_tb;
   localparam int unsigned HALF_PERIOD_PS = 7812;
   localparam logic [6:0] TARGET_ADDRESS = 7'h2C;
   localparam int unsigned STICKY_BITS = 5;
+  localparam int unsigned REGISTER_BLOCK = 'h40;
 
   // Status register bits and item formats, as the specification gives them
   localparam int unsigned STATUS_ACTIVE_BANK = 0;
@@ -669,6 +670,22 @@ module bae_i2c_target_tb;
     check_conditions("all registers");
   endtask
 
+  // Every address of the register block written in one transfer, read-only
+  // and unmapped ones included, then read back. CONTROL gets 0, so that no
+  // swap or clear is requested.
+  task automatic case_every_register();
+    logic [7:0] data[$];
+    logic       acks[$];
+    data = {};
+    for (int unsigned a = 0; a < REGISTER_BLOCK; a++) begin
+      data.push_back((a == 32'(REG_CONTROL)) ? 8'h00 : 8'($urandom));
+    end
+    write_bytes(16'h0000, data, acks);
+    read_bytes(16'h0000, REGISTER_BLOCK, data);
+    write_bytes(16'h0013, '{8'hFF}, acks);
+    check_conditions("every register");
+  endtask
+
   task automatic case_lane_enable();
     logic [7:0] data[$];
     logic       acks[$];
@@ -943,6 +960,35 @@ module bae_i2c_target_tb;
     check_conditions("upsets");
   endtask
 
+  // Every copy of the byte state set to an unused phase in the address byte,
+  // as two upsets in one group would leave it. The target must let the byte
+  // go unacknowledged and answer the next transfer normally.
+  localparam int unsigned PHASE_TOP = $bits(u_dut.u_bus.state_q) - 1;
+  localparam logic [2:0] UNUSED_PHASE = 3'b110;
+
+  task automatic case_illegal_phase();
+    logic [7:0] data[$];
+    logic       acks[$];
+    u_master.set_fast_plus_mode();
+    rebase_conditions();
+    data = '{8'h01, 8'h02};
+    fork
+      bus_transfer(REQUEST_RAW_WRITE, TARGET_ADDRESS, 16'h2020, 0, data, acks);
+      begin
+        repeat (200) @(posedge clk);
+        #1
+        u_dut.u_bus.u_byte_state.g_copy[0].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
+        u_dut.u_bus.u_byte_state.g_copy[1].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
+        u_dut.u_bus.u_byte_state.g_copy[2].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
+      end
+    join
+    if (acks.size() != 1 || acks[0] !== 1'b0) begin
+      fail($sformatf("address byte in an unused phase acknowledged: %p", acks));
+    end
+    read_bytes(16'h2020, 2, data);
+    check_conditions("unused phase");
+  endtask
+
   // Register header against the package
   function automatic void check_header_value(input string name, input int unsigned value);
     int header;
@@ -1052,6 +1098,7 @@ module bae_i2c_target_tb;
     apply_reset();
     case_reset_quiet();
     case_all_registers();
+    case_every_register();
     case_lane_enable();
     case_modes();
     case_skew();
@@ -1066,6 +1113,7 @@ module bae_i2c_target_tb;
     case_fast_reset();
     case_reset_mid_transfer();
     case_upsets();
+    case_illegal_phase();
 
     if (armed.size() != 0 || scheduled.size() != 0) fail("expected effects never happened");
     if (failures != 0) $fatal(1, "bae_i2c_target_tb: %0d failures", failures);
