@@ -20,6 +20,7 @@ module bae_cover
     input logic [LANES-1:0]                 deskew_i,
     input bae_bank_t [1:0]                  bank_i,
     input bae_act_t [CHANNELS-1:0]          operand_i,
+    input logic                             frame_lane_error_i,
     input bae_item_write_t                  item_write_i,
     input logic                             swap_request_i,
     input logic                             active_bank_i,
@@ -68,6 +69,7 @@ module bae_cover
   logic conv_issue;
   bae_record_t conv_record;
   logic steady_frame;
+  logic steady_unsaturated;
   logic [LANES-1:0] lane_live;
   logic lanes_apart;
   logic lane_disabled;
@@ -87,11 +89,16 @@ module bae_cover
   assign conv_record = stage_record(seq_i, CONV_ISSUE_START);
   assign conv_issue = conv_record.valid && stage_step(seq_i, CONV_ISSUE_START) == '0;
 
+  // A frame of 0xA28 in every channel counts only with a calibration shift
+  // that leaves some channel below full scale, so that it differs from a
+  // full-scale frame
   always_comb begin
     steady_frame = 1'b1;
+    steady_unsaturated = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       logic [SAMPLE_W-1:0] shifted;
       shifted = STEADY_SAMPLE >> bank_i[conv_record.bank].calib[c];
+      if (shifted < SAMPLE_W'(8'hFF)) steady_unsaturated = 1'b1;
       if (operand_i[c] != ((shifted > SAMPLE_W'(8'hFF)) ? 8'hFF : shifted[ACT_W-1:0])) begin
         steady_frame = 1'b0;
       end
@@ -153,8 +160,10 @@ module bae_cover
       seq_upset_i && seq_i.run && seq_i.phase == PHASE_W'(FRAME_READY % WORDS_PER_FRAME));
   c_swap_request_mid_frame: cover property (@(posedge clk_i)
       swap_request_i && seq_i.run && seq_i.phase != '0);
-  c_full_scale_frame: cover property (@(posedge clk_i) conv_issue && operand_i == '1);
-  c_zero_frame: cover property (@(posedge clk_i) conv_issue && operand_i == '0);
+  c_full_scale_frame: cover property (@(posedge clk_i)
+      conv_issue && !frame_lane_error_i && operand_i == '1);
+  c_zero_frame: cover property (@(posedge clk_i)
+      conv_issue && !frame_lane_error_i && operand_i == '0);
   c_resync_in_traffic: cover property (@(posedge clk_i) fcmd_i.resync && run_q);
 
   // Resets in traffic and accesses in the first cycle after them. The bus is
@@ -235,7 +244,8 @@ module bae_cover
       item_write_i.valid && store_upset_i);
   c_review_s1_data_before_scl_rise: cover property (@(posedge clk_i)
       scl_i && !scl_q && sda_changed_low != '0);
-  c_review_s2_steady_data: cover property (@(posedge clk_i) conv_issue && steady_frame);
+  c_review_s2_steady_data: cover property (@(posedge clk_i)
+      conv_issue && !frame_lane_error_i && steady_frame && steady_unsaturated);
   c_review_s3_rephase_clears_deskew: cover property (@(posedge clk_i) rephase_i && deskew_q != '0);
   c_review_s4_reset_copy_flip: cover property (@(posedge clk_i) rst_ni && reset_copies_differ);
 
@@ -260,6 +270,7 @@ bind bae_top bae_cover u_cover (
     .deskew_i      (deskew),
     .bank_i        (bank),
     .operand_i     (operand),
+    .frame_lane_error_i(frame_lane_error),
     .item_write_i  (item_write),
     .swap_request_i(swap_request),
     .active_bank_i (active_bank),

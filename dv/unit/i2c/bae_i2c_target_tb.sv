@@ -962,7 +962,9 @@ module bae_i2c_target_tb;
 
   // Every copy of the byte state set to an unused phase in the address byte,
   // as two upsets in one group would leave it. The target must let the byte
-  // go unacknowledged and answer the next transfer normally.
+  // go unacknowledged and answer the next transfer normally. The bus's own
+  // assertions hold that the phase is always legal, so they are off until
+  // the transfer has ended.
   localparam int unsigned PHASE_TOP = $bits(u_dut.u_bus.state_q) - 1;
   localparam logic [2:0] UNUSED_PHASE = 3'b110;
 
@@ -976,12 +978,13 @@ module bae_i2c_target_tb;
       bus_transfer(REQUEST_RAW_WRITE, TARGET_ADDRESS, 16'h2020, 0, data, acks);
       begin
         repeat (200) @(posedge clk);
-        #1
+        #1 $assertoff(0, u_dut.u_bus);
         u_dut.u_bus.u_byte_state.g_copy[0].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
         u_dut.u_bus.u_byte_state.g_copy[1].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
         u_dut.u_bus.u_byte_state.g_copy[2].u_copy.q_q[PHASE_TOP-:3] = UNUSED_PHASE;
       end
     join
+    $asserton(0, u_dut.u_bus);
     if (acks.size() != 1 || acks[0] !== 1'b0) begin
       fail($sformatf("address byte in an unused phase acknowledged: %p", acks));
     end
