@@ -13,15 +13,16 @@ RUN_JOBS = $(if $(TOP_JOBS),-j $(TOP_JOBS))
 FORCE:
 
 # One testbench build: $(1) folder, $(2) binary, $(3) Verilator arguments,
-# $(4) prerequisites. A failed build leaves no binary, so its runs leave no
-# result. The flags file changes only with the arguments, so a change of
-# BAE_COVERAGE or of a flag rebuilds the testbench.
+# $(4) prerequisites, $(5) an optional step before Verilator. A failed build
+# leaves no binary, so its runs leave no result. The flags file changes only
+# with the arguments, so a change of BAE_COVERAGE or of a flag rebuilds the
+# testbench.
 define TB_BUILD_RULE
 $(1)/$(2): $(4) $(1)/flags.txt
 	@mkdir -p $(1)
 	@rm -f $$@
 	@echo "verilate $(1)"
-	@$(VERILATOR) -j $(VERILATOR_JOBS) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	@$(if $(5),$(5) &&) $(VERILATOR) -j $(VERILATOR_JOBS) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
 
 $(1)/flags.txt: FORCE
@@ -78,14 +79,14 @@ tb-large: build/tb-large/bae_tb
 tb-small: build/tb-small/bae_tb
 
 # The injector's list of protected copies is taken from the elaborated design
-build/tb-%/bae_upset_targets.svh: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) dv/tb/bae_upset_targets.py
-	@mkdir -p $(@D)
-	@$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $@
-
+# in the same recipe, so that the long build of the large testbench is the
+# first job that make -j starts
 $(foreach build,$(TOP_BUILDS),$(eval $(call TB_BUILD_RULE,build/tb-$(build),bae_tb,\
   $(TB_FLAGS) -f rtl/bae_$(build).f +incdir+build/tb-$(build) $(TB_SOURCES),\
-  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) \
-  build/tb-$(build)/bae_upset_targets.svh dv/coverage/coverage.vlt)))
+  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py \
+  dv/coverage/coverage.vlt,\
+  $(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$(build).f \
+  build/tb-$(build)/bae_upset_targets.svh)))
 
 # One case on one build: scenario, simulation from a random initial state, model
 define TOP_CASE_RULE

@@ -28,7 +28,7 @@ coverage:
 	@test "$(BAE_COVERAGE)" = 1 || { echo "coverage: needs BAE_COVERAGE=1"; exit 1; }
 	@mkdir -p $(COVERAGE_BUILD)
 	@results="$(TOP_RUNS) $(UNIT_RESULTS)"; \
-	$(MAKE) --no-print-directory -k $(RUN_JOBS) $$results || true; \
+	$(MAKE) --no-print-directory -s -k $(RUN_JOBS) $$results || true; \
 	data=""; missing=0; \
 	for result in $$results; do \
 	  folder=$${result%/result}; name=$${folder#build/tests/}; \
