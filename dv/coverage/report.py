@@ -236,7 +236,7 @@ def main():
             continue
         hit = point["count"] > 0
         arm = parse_lines(point.get("S", ""))
-        if return_arms and point.get("o") != "block" and any(
+        if return_arms and point.get("o") in ("if", "else", "elsif") and any(
                 re.search(r"\breturn\b", files[path][number - 1]) for number in arm):
             return_arms.setdefault("lines", {}).setdefault(path, set()).update(arm)
             continue
@@ -309,6 +309,14 @@ def main():
     for name in missed:
         print(f"  not hit: {name}")
         failures.append(f"cover point {name} not hit")
+
+    print()
+    for exclusion in exclusions:
+        if exclusion["kind"] == "point":
+            continue
+        regions = exclusion.get("lines", {})
+        count = sum(len(region) for region in regions.values())
+        print(f"excluded: {exclusion['kind']} {exclusion['target']}: {count} lines in {len(regions)} files")
 
     for exclusion in stale:
         failures.append(f"{exclusion['where']}: {exclusion['kind']} {exclusion['target']} matches nothing"
