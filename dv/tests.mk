@@ -2,8 +2,10 @@
 VERILATOR ?= verilator
 PYTHON ?= python3
 
-# Threads of one Verilator build, which make -j multiplies
+# Threads of one Verilator build, which make -j multiplies. The top-level
+# testbenches get more, because the large one is the longest build.
 VERILATOR_JOBS ?= 2
+TOP_VERILATOR_JOBS ?= 4
 
 # Jobs of the runs when given, otherwise those of the calling make
 TOP_JOBS ?=
@@ -13,8 +15,9 @@ RUN_JOBS = $(if $(TOP_JOBS),-j $(TOP_JOBS))
 FORCE:
 
 # One testbench build: $(1) folder, $(2) binary, $(3) Verilator arguments,
-# $(4) prerequisites, $(5) an optional step before Verilator. A failed build
-# leaves no binary, so its runs leave no result. The flags file changes only
+# $(4) prerequisites, $(5) an optional step before Verilator, $(6) Verilator
+# threads if not VERILATOR_JOBS. A failed build leaves no binary, so its runs
+# leave no result. The flags file changes only
 # with the arguments, so a change of BAE_COVERAGE or of a flag rebuilds the
 # testbench.
 define TB_BUILD_RULE
@@ -22,7 +25,7 @@ $(1)/$(2): $(4) $(1)/flags.txt
 	@mkdir -p $(1)
 	@rm -f $$@
 	@echo "verilate $(1)"
-	@$(if $(5),$(5) &&) $(VERILATOR) -j $(VERILATOR_JOBS) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	@$(if $(5),$(5) &&) $(VERILATOR) -j $(or $(6),$(VERILATOR_JOBS)) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
 
 $(1)/flags.txt: FORCE
@@ -86,7 +89,7 @@ $(foreach build,$(TOP_BUILDS),$(eval $(call TB_BUILD_RULE,build/tb-$(build),bae_
   rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py \
   dv/coverage/coverage.vlt,\
   $(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$(build).f \
-  build/tb-$(build)/bae_upset_targets.svh)))
+  build/tb-$(build)/bae_upset_targets.svh,$(TOP_VERILATOR_JOBS))))
 
 # One case on one build: scenario, simulation from a random initial state, model
 define TOP_CASE_RULE
