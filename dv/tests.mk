@@ -153,7 +153,9 @@ endef
 # parallel. The top-level runs go first, because the large testbench takes
 # longest to build.
 test:
-	@results="$(TOP_RUNS) $(UNIT_RESULTS)"; \
+	@top="$(TOP_RUNS)"; \
+	test -n "$$top" || { echo "no top-level runs from dv/tests/cases"; exit 1; }; \
+	results="$$top $(UNIT_RESULTS)"; \
 	$(RUN_RESULTS); \
 	$(RESULT_SUMMARY)
 
@@ -172,7 +174,7 @@ endef
 
 test-top:
 	@results="$(TOP_RUNS)"; \
-	test -n "$$results" || { echo "no top-level runs from dv/tests/cases"; echo "0 passed, 1 failed"; exit 1; }; \
+	test -n "$$results" || { echo "no top-level runs from dv/tests/cases"; exit 1; }; \
 	$(RUN_RESULTS); \
 	$(RESULT_SUMMARY)
 

@@ -19,6 +19,9 @@ endif
 
 COVERAGE_BUILD := build/coverage
 
+# Bind modules whose cover points the merged data must hold
+COVER_MODULES := bae_cover,bae_i2c_cover,bae_store_cover
+
 .PHONY: coverage
 
 # Reuses the results and data of make test, runs only what is missing, then
@@ -27,7 +30,9 @@ COVERAGE_BUILD := build/coverage
 coverage:
 	@test "$(BAE_COVERAGE)" = 1 || { echo "coverage: needs BAE_COVERAGE=1"; exit 1; }
 	@mkdir -p $(COVERAGE_BUILD)
-	@results="$(TOP_RUNS) $(UNIT_RESULTS)"; \
+	@top="$(TOP_RUNS)"; \
+	test -n "$$top" || { echo "coverage: no top-level runs from dv/tests/cases"; exit 1; }; \
+	results="$$top $(UNIT_RESULTS)"; \
 	$(MAKE) --no-print-directory -s -k $(RUN_JOBS) $$results || true; \
 	data=""; missing=0; \
 	for result in $$results; do \
@@ -44,7 +49,7 @@ coverage:
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/merged.dat \
 	  > $(COVERAGE_BUILD)/annotate.log 2>&1 || { cat $(COVERAGE_BUILD)/annotate.log; exit 1; }; \
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat --exclusions dv/coverage/exclusions.txt \
-	  --details $(COVERAGE_BUILD)/uncovered.txt \
+	  --cover-modules $(COVER_MODULES) --details $(COVERAGE_BUILD)/uncovered.txt \
 	  | tee $(COVERAGE_BUILD)/report.txt; status=$${PIPESTATUS[0]}; \
 	echo "$$(echo $$data | wc -w) runs merged, $$missing runs without data"; \
 	test $$status -eq 0 && test $$missing -eq 0

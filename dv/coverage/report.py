@@ -206,6 +206,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage file (verilator_coverage --write)")
     parser.add_argument("--exclusions", required=True, help="exclusion list with reasons")
+    parser.add_argument("--cover-modules", default="",
+                        help="comma-separated bind modules that must have cover points in the data")
     parser.add_argument("--details", help="file for the lines, branches and points not covered")
     options = parser.parse_args()
 
@@ -294,6 +296,9 @@ def main():
     hits = defaultdict(int)
     for point in user:
         hits[point_name(point)] += point["count"]
+    for module in filter(None, options.cover_modules.split(",")):
+        if not any(name.startswith(module + ".") for name in hits):
+            failures.append(f"no cover points of {module} in the data")
     waived = {exclusion["target"]: exclusion for exclusion in exclusions if exclusion["kind"] == "point"}
     missed = sorted(name for name, count in hits.items() if count == 0 and name not in waived)
     for name, exclusion in waived.items():
