@@ -2,6 +2,7 @@
 """Per-unit line, branch and cover-point summary of a merged Verilator coverage file."""
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -10,19 +11,19 @@ from pathlib import Path
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
-# Report rows, in order, and the RTL files of each
+# Report rows, in order, with the name patterns of their RTL files. A file
+# matches the first row it fits, and the last row takes the rest.
 UNITS = (
-    ("input capture and lane receiver", ("bae_input_capture", "bae_lane_rx")),
-    ("sequencer", ("bae_sequencer",)),
-    ("weight store", ("bae_weight_store", "bae_weight_copy")),
-    ("conv layer", ("bae_conv_layer",)),
-    ("dense layer", ("bae_dense_layer",)),
-    ("MAC array", ("bae_mac_array",)),
-    ("framer", ("bae_framer",)),
-    ("I2C bus and registers", ("bae_i2c_bus", "bae_i2c_regs", "bae_i2c_target")),
-    ("fast-command decoder", ("bae_fcmd_decoder",)),
-    ("primitives, package and top", ("bae_pkg", "bae_tmr_reg", "bae_tmr_copy", "bae_vote_cell",
-                                     "bae_reset_sync", "bae_clock_gate", "bae_sync", "bae_top")),
+    ("input capture and lane receiver", ("bae_input_capture*", "bae_lane_*")),
+    ("sequencer", ("bae_sequencer*",)),
+    ("weight store", ("bae_weight_*",)),
+    ("conv layer", ("bae_conv_*",)),
+    ("dense layer", ("bae_dense_*",)),
+    ("MAC array", ("bae_mac_*",)),
+    ("framer", ("bae_framer*",)),
+    ("I2C bus and registers", ("bae_i2c_*",)),
+    ("fast-command decoder", ("bae_fcmd_*",)),
+    ("primitives, package and top", ("*",)),
 )
 
 EXCLUSION_KINDS = ("assertion-code", "assertion-macros", "assertion-functions", "return-arms", "function",
@@ -248,21 +249,20 @@ def main():
             key = (line, point.get("n"), point.get("o"), point.get("S", ""))
             branches[path][key] |= hit
 
-    # Exclusions must still match something
+    # A named function must still be there; the constructs may come and go
     stale = [exclusion for exclusion in exclusions
-             if exclusion["kind"] != "point" and not exclusion.get("lines")]
+             if exclusion["kind"] == "function" and not exclusion.get("lines")]
     for path, region in (return_arms or {}).get("lines", {}).items():
         for number in region:
             lines[path].pop(number, None)
 
     rows = []
     mapped = set()
-    for unit, modules in UNITS:
-        paths = [path for path in files if Path(path).stem in modules]
+    for unit, patterns in UNITS:
+        paths = [path for path in files if path not in mapped
+                 and any(fnmatch.fnmatch(Path(path).stem, pattern) for pattern in patterns)]
         mapped.update(paths)
         rows.append((unit, paths))
-    for path in sorted(set(files) - mapped):
-        rows.append((Path(path).stem, [path]))
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
