@@ -2,8 +2,10 @@
 VERILATOR ?= verilator
 PYTHON ?= python3
 
-# Threads of one Verilator build, which make -j multiplies
+# Threads of one Verilator build, which make -j multiplies. The top-level
+# testbenches get more, because the large one is the longest build.
 VERILATOR_JOBS ?= 2
+TOP_VERILATOR_JOBS ?= 4
 
 # Jobs of the runs when given, otherwise those of the calling make
 TOP_JOBS ?=
@@ -13,15 +15,17 @@ RUN_JOBS = $(if $(TOP_JOBS),-j $(TOP_JOBS))
 FORCE:
 
 # One testbench build: $(1) folder, $(2) binary, $(3) Verilator arguments,
-# $(4) prerequisites. A failed build leaves no binary, so its runs leave no
-# result. The flags file changes only with the arguments, so a change of
-# BAE_COVERAGE or of a flag rebuilds the testbench.
+# $(4) prerequisites, $(5) an optional step before Verilator, $(6) Verilator
+# threads if not VERILATOR_JOBS. A failed build leaves no binary, so its runs
+# leave no result. The flags file changes only
+# with the arguments, so a change of BAE_COVERAGE or of a flag rebuilds the
+# testbench.
 define TB_BUILD_RULE
 $(1)/$(2): $(4) $(1)/flags.txt
 	@mkdir -p $(1)
 	@rm -f $$@
 	@echo "verilate $(1)"
-	@$(VERILATOR) -j $(VERILATOR_JOBS) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	@$(if $(5),$(5) &&) $(VERILATOR) -j $(or $(6),$(VERILATOR_JOBS)) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
 
 $(1)/flags.txt: FORCE
@@ -78,14 +82,14 @@ tb-large: build/tb-large/bae_tb
 tb-small: build/tb-small/bae_tb
 
 # The injector's list of protected copies is taken from the elaborated design
-build/tb-%/bae_upset_targets.svh: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) dv/tb/bae_upset_targets.py
-	@mkdir -p $(@D)
-	@$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $@
-
+# in the same recipe, so that the long build of the large testbench is the
+# first job that make -j starts
 $(foreach build,$(TOP_BUILDS),$(eval $(call TB_BUILD_RULE,build/tb-$(build),bae_tb,\
   $(TB_FLAGS) -f rtl/bae_$(build).f +incdir+build/tb-$(build) $(TB_SOURCES),\
-  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) \
-  build/tb-$(build)/bae_upset_targets.svh dv/coverage/coverage.vlt)))
+  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py \
+  dv/coverage/coverage.vlt,\
+  $(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$(build).f \
+  build/tb-$(build)/bae_upset_targets.svh,$(TOP_VERILATOR_JOBS))))
 
 # One case on one build: scenario, simulation from a random initial state, model
 define TOP_CASE_RULE
@@ -149,7 +153,9 @@ endef
 # parallel. The top-level runs go first, because the large testbench takes
 # longest to build.
 test:
-	@results="$(TOP_RUNS) $(UNIT_RESULTS)"; \
+	@top="$(TOP_RUNS)"; \
+	test -n "$$top" || { echo "no top-level runs from dv/tests/cases"; exit 1; }; \
+	results="$$top $(UNIT_RESULTS)"; \
 	$(RUN_RESULTS); \
 	$(RESULT_SUMMARY)
 
@@ -168,7 +174,7 @@ endef
 
 test-top:
 	@results="$(TOP_RUNS)"; \
-	test -n "$$results" || { echo "no top-level runs from dv/tests/cases"; echo "0 passed, 1 failed"; exit 1; }; \
+	test -n "$$results" || { echo "no top-level runs from dv/tests/cases"; exit 1; }; \
 	$(RUN_RESULTS); \
 	$(RESULT_SUMMARY)
 
