@@ -12,7 +12,11 @@ MUTANT_BUILD := $(BUILD_DIR)/mutants
 MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
   OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-# Tests whose benches take longest to build start first, and so do their rows
+# Flags added for one test. The large store bench simulates for about 100 s
+# of CPU time at -O0 and 20 s at -O1, which is worth the longer compile.
+MUTANT_MAKE_FLAGS_unit-store ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
+
+# Tests whose benches take longest start first, and so do their rows
 MUTANT_SLOW_TESTS ?= unit-store
 
 # Rows as id:test, read when make starts
@@ -36,12 +40,12 @@ export MUTANT_TABLE MUTANT_BUILD MUTANT_MAKE_FLAGS
 
 # Each test runs on an unchanged copy first, and its rows start when it is done
 $(MUTANT_BASE_RESULTS): $(MUTANT_BUILD)/results/base-%:
-	@dv/mutants/run.sh base $* > /dev/null
+	@MUTANT_MAKE_FLAGS='$(MUTANT_MAKE_FLAGS) $(MUTANT_MAKE_FLAGS_$*)' dv/mutants/run.sh base $* > /dev/null
 	@cat $@
 
 define MUTANT_ROW_RULE
 $(MUTANT_BUILD)/results/$(1): $(MUTANT_BUILD)/results/base-$(2)
-	@dv/mutants/run.sh $(1) > /dev/null
+	@MUTANT_MAKE_FLAGS='$(MUTANT_MAKE_FLAGS) $(MUTANT_MAKE_FLAGS_$(2))' dv/mutants/run.sh $(1) > /dev/null
 	@cat $$@
 endef
 
