@@ -41,6 +41,7 @@ elab:
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 -include syn/synth.mk
+-include dv/netlist/netlist.mk
 -include formal/formal.mk
 include dv/mutants/mutants.mk
 
