@@ -42,6 +42,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 -include syn/synth.mk
 -include dv/netlist/netlist.mk
+-include syn/power.mk
 -include formal/formal.mk
 include dv/mutants/mutants.mk
 

@@ -1,0 +1,268 @@
+# Power of a synthesized netlist at the typical corner, with switching activity from simulation (OpenSTA)
+set build $::env(BAE_BUILD)
+set kind $::env(BAE_ACTIVITY_KIND)
+set activity_file $::env(BAE_ACTIVITY)
+set target_mw $::env(BAE_POWER_TARGET_MW)
+
+proc fail {message} {
+  puts "power $::build: FAIL, $message"
+  exit 1
+}
+
+# Table of name, toggle density (per second) and duty
+proc read_table {path} {
+  set table [dict create]
+  set file [open $path]
+  while {[gets $file line] >= 0} {
+    if {[llength $line] == 3} {
+      dict set table [lindex $line 0] [lrange $line 1 2]
+    }
+  }
+  close $file
+  if {[dict size $table] == 0} {
+    fail "no activity in $path"
+  }
+  return $table
+}
+
+read_liberty $::env(BAE_LIBERTY)
+read_verilog $::env(BAE_NETLIST)
+link_design bae_top
+read_sdc [file join [file dirname [info script]] constraint.sdc]
+
+if {![file readable $activity_file]} {
+  fail "cannot read $activity_file"
+}
+
+# Activity
+# A netlist run gives every pin its own activity. An RTL run gives only
+# register outputs, clock gate outputs, named nets and input ports, and
+# OpenSTA propagates the rest through the logic.
+if {$kind == "vcd"} {
+  if {[catch {read_vcd -scope $::env(BAE_VCD_SCOPE) $activity_file} message]} {
+    fail "read_vcd: $message"
+  }
+} elseif {$kind == "pins"} {
+  set activity [read_table $activity_file]
+  set annotated_pins 0
+  foreach pin [get_pins -hierarchical *] {
+    set name [get_full_name $pin]
+    if {![get_property $pin is_hierarchical] && [dict exists $activity $name]} {
+      lassign [dict get $activity $name] density duty
+      sta::set_power_pin_activity $pin $density $duty
+      incr annotated_pins
+    }
+  }
+  foreach port [all_inputs -no_clocks] {
+    set name [get_full_name $port]
+    if {[dict exists $activity $name]} {
+      lassign [dict get $activity $name] density duty
+      sta::set_power_input_port_activity $port $density $duty
+      incr annotated_pins
+    }
+  }
+  puts "pin activity: $annotated_pins pins and ports annotated"
+} elseif {$kind == "rtl"} {
+  set activity [read_table $activity_file]
+
+  # Register outputs, named after the RTL signal they hold. A flop that
+  # resets to one holds its bit inverted.
+  set matched 0
+  set unmatched {}
+  foreach cell [all_registers -cells] {
+    set name [string map {/ .} [get_full_name $cell]]
+    regsub {\$.*$} $name {} key
+    if {![dict exists $activity $key]} {
+      lappend unmatched $key
+      continue
+    }
+    lassign [dict get $activity $key] density duty
+    if {[string match {*_DFF_?N1_*} $name] || [string match {*_DFF_?P1_*} $name]} {
+      set duty [expr {1.0 - $duty}]
+    }
+    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+      sta::set_power_pin_activity $pin $density $duty
+    }
+    incr matched
+  }
+
+  # Clock gate outputs, from the gclk_o of their wrapper
+  set gates 0
+  foreach cell [get_cells -hierarchical -filter "ref_name =~ sg13g2_*lgcp*"] {
+    regsub {\.u_cell$} [string map {/ .} [get_full_name $cell]] {.gclk_o} key
+    if {![dict exists $activity $key]} {
+      fail "no activity for clock gate [get_full_name $cell] ($key)"
+    }
+    lassign [dict get $activity $key] density duty
+    sta::set_power_pin_activity [get_pins -of_objects $cell -filter "direction == output"] $density $duty
+    incr gates
+  }
+
+  # Nets that keep the name of an RTL signal, at their drivers
+  set nets 0
+  foreach net [get_nets -hierarchical *] {
+    set key [string map {/ .} [get_full_name $net]]
+    if {![dict exists $activity $key]} {
+      continue
+    }
+    lassign [dict get $activity $key] density duty
+    foreach pin [get_pins -of_objects $net -filter "direction == output"] {
+      if {![get_property $pin is_hierarchical] && ![sta::is_clock $pin]} {
+        sta::set_power_pin_activity $pin $density $duty
+        incr nets
+      }
+    }
+  }
+
+  # Input ports other than the clock
+  set ports 0
+  foreach port [all_inputs -no_clocks] {
+    set key [get_full_name $port]
+    if {[dict exists $activity $key]} {
+      lassign [dict get $activity $key] density duty
+      sta::set_power_input_port_activity $port $density $duty
+      incr ports
+    }
+  }
+  set registers [llength [all_registers -cells]]
+  puts [format "rtl activity: %d of %d registers, %d clock gates, %d named nets and %d input ports annotated" \
+          $matched $registers $gates $nets $ports]
+  if {$matched == 0} {
+    fail "no register matched the RTL activity"
+  }
+  foreach key [lrange [lsort $unmatched] 0 9] {
+    puts "rtl activity: no RTL signal for register $key"
+  }
+} else {
+  fail "unknown activity kind $kind"
+}
+
+# Share of nets annotated, counted at their drivers
+set origins [dict create]
+set drivers 0
+set pins {}
+foreach pin [get_pins -hierarchical -filter "direction == output" *] {
+  if {![get_property $pin is_hierarchical]} {
+    lappend pins $pin
+  }
+}
+foreach port [all_inputs] {
+  lappend pins [sta::get_port_pin $port]
+}
+foreach pin $pins {
+  dict incr origins [lindex [get_property $pin activity] 2]
+  incr drivers
+}
+set driven 0
+foreach origin {vcd saif user input} {
+  if {[dict exists $origins $origin]} {
+    incr driven [dict get $origins $origin]
+  }
+}
+if {$driven == 0} {
+  fail "no net annotated from $activity_file"
+}
+report_activity_annotation
+puts [format "annotated nets: %d of %d (%.1f%%)" $driven $drivers [expr {100.0 * $driven / $drivers}]]
+foreach origin [lsort [dict keys $origins]] {
+  puts [format "  nets with %s activity: %d" $origin [dict get $origins $origin]]
+}
+
+# Totals
+report_power
+
+# Units, with the part that remains when only the clocks toggle
+set units [dict create]
+set file [open $::env(BAE_UNITS)]
+while {[gets $file line] >= 0} {
+  dict set units [lindex $line 0] [lindex $line 1]
+}
+close $file
+
+proc unit_power {units} {
+  set scene [sta::cmd_scene]
+  set sums [dict create]
+  set missing 0
+  foreach inst [sta::network_leaf_instances] {
+    set name [get_full_name $inst]
+    if {[dict exists $units $name]} {
+      set unit [dict get $units $name]
+    } else {
+      set unit unassigned
+      incr missing
+    }
+    lassign [sta::instance_power $inst $scene] internal switching leakage total
+    foreach field {internal switching leakage total} value [list $internal $switching $leakage $total] {
+      if {[dict exists $sums "$unit,$field"]} {
+        set value [expr {[dict get $sums "$unit,$field"] + $value}]
+      }
+      dict set sums "$unit,$field" $value
+    }
+  }
+  return [list $sums $missing]
+}
+
+lassign [unit_power $units] full missing
+
+# Every data pin keeps its level and stops toggling
+set still {}
+foreach pin [get_pins -hierarchical *] {
+  if {![get_property $pin is_hierarchical] && ![sta::is_clock $pin]} {
+    lappend still $pin [lindex [get_property $pin activity] 1]
+  }
+}
+foreach {pin duty} $still {
+  sta::set_power_pin_activity $pin 0.0 $duty
+}
+foreach port [all_inputs -no_clocks] {
+  sta::set_power_input_port_activity $port 0.0 [lindex [get_property [sta::get_port_pin $port] activity] 1]
+}
+lassign [unit_power $units] clock_only unused
+
+set names {}
+foreach key [dict keys $full] {
+  lappend names [lindex [split $key ,] 0]
+}
+set names [lsort -unique $names]
+
+proc mw {watts} {
+  return [format "%8.3f" [expr {$watts * 1e3}]]
+}
+
+puts ""
+puts "Power per unit (mW). Clock is the dynamic power left with every data net still, data the rest."
+puts [format "%-18s %8s %8s %8s %8s %8s %8s" unit internal switching leakage total clock data]
+foreach column {internal switching leakage total clock data} {
+  set sum($column) 0.0
+}
+foreach unit $names {
+  set row(internal) [dict get $full "$unit,internal"]
+  set row(switching) [dict get $full "$unit,switching"]
+  set row(leakage) [dict get $full "$unit,leakage"]
+  set row(total) [dict get $full "$unit,total"]
+  set row(clock) [expr {[dict get $clock_only "$unit,internal"] + [dict get $clock_only "$unit,switching"]}]
+  set row(data) [expr {$row(internal) + $row(switching) - $row(clock)}]
+  set line [format "%-18s" $unit]
+  foreach column {internal switching leakage total clock data} {
+    append line " " [mw $row($column)]
+    set sum($column) [expr {$sum($column) + $row($column)}]
+  }
+  puts $line
+}
+set line [format "%-18s" total]
+foreach column {internal switching leakage total clock data} {
+  append line " " [mw $sum($column)]
+}
+puts $line
+if {$missing != 0} {
+  puts "units: $missing cells without a unit"
+}
+
+# Target of the requirements
+set total_mw [expr {$sum(total) * 1e3}]
+if {$total_mw < $target_mw} {
+  puts [format "power %s: %.3f mW, under the target of %s mW" $build $total_mw $target_mw]
+} else {
+  puts [format "power %s: %.3f mW, MISSES the target of %s mW" $build $total_mw $target_mw]
+  exit 1
+}
