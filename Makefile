@@ -44,6 +44,8 @@ $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_TARGET_RULE,$(unit))))
 
 -include syn/synth.mk
 -include syn/pnr.mk
+-include dv/netlist/netlist.mk
+-include syn/power.mk
 -include formal/formal.mk
 include dv/mutants/mutants.mk
 
