@@ -48,8 +48,8 @@ endif
 # Layout
 # The power ring needs a core of at least 100 um, more than the smallest
 # units fill at the target utilization.
-# Input capture reads both weight banks' calibration shifts through its
-# ports, about 2,300 pins, which need a die edge of about 550 um.
+# Input capture takes both whole weight banks at its ports and reads only the
+# calibration shifts. Its 2,300 pins need a die edge of about 550 um.
 ifneq ($(filter $(BAE_UNIT),bae_reset_sync bae_fcmd_decoder),)
   export DIE_AREA = 0 0 160 160
   export CORE_AREA = 20 20 140 140
