@@ -329,7 +329,8 @@ def compare(copies, registers, segments, build):
                 failures.append(f"{copy.name}: no flop for bits {missing}")
             if extra:
                 failures.append(f"{copy.name}: flops for bits {extra} past its width of {width}")
-    for name, (bank, first_item) in segments.items():
+    for name, (bank, segment) in segments.items():
+        first_item = segment * build.items_per_segment
         group = groups.get(name)
         if group is None:
             failures.append(f"{name}: weight segment of the RTL list missing from the netlist")

@@ -18,8 +18,10 @@ NETLIST_small ?= $(BUILD_DIR)/synth-small/results/ihp-sg13g2/bae_small/base/1_2_
 NETLIST_large ?= $(BUILD_DIR)/synth-large/results/ihp-sg13g2/bae_large/base/1_2_yosys.v
 
 # The bench of make test-top, with the netlist's own backdoor and the
-# activity window of make power
-NETLIST_TB_SOURCES = $(filter-out dv/tb/bae_store_backdoor.sv,$(TB_SOURCES)) dv/netlist/bae_store_backdoor.sv \
+# activity window of make power. The cover modules bind to RTL internals that
+# the netlist does not have, so they stay out.
+NETLIST_TB_SOURCES = $(filter-out dv/tb/bae_store_backdoor.sv dv/tb/bae_cover.sv dv/tb/bae_i2c_cover.sv,$(TB_SOURCES)) \
+  dv/netlist/bae_store_backdoor.sv \
   dv/power/bae_power_window.sv
 NETLIST_TB_FLAGS = $(subst -j 0,-j $(NETLIST_JOBS),$(TB_FLAGS)) -Wno-MULTIDRIVEN --trace-saif --trace-underscore
 
