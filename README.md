@@ -87,16 +87,16 @@ other runs shared it.
 | latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case, both builds | `make test` |
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every passing case | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles, 232 flips over 2,543 frames (small) and 181 over 1,143 frames (large), stage control copies included: no frame differs, worst correction 32 cycles (weights) and 1 cycle (registers) | `make test` (case `upset_injection`) |
-@@NETLIST@@
-@@POWER@@
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | not measured on this revision: `make netlist-test` was still running when this revision was written | `make netlist-test` |
+| power, typical corner, 1,000 shower-like frames | under 25 mW large, 8 mW small | not measured on this revision: `make power` was still running for the small build and was not started for the large one | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup +8.96 ns; after buffering: setup +8.73 ns slow, hold -0.064 ns fast | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup -79.8 ns; after buffering: setup +4.00 ns slow, hold -0.064 ns fast | `make synth` |
 | triplicated copies kept by synthesis | every copy | 450 copies (7,596 flops) small, 591 copies (60,987 flops) large, all in the netlist | `make synth` |
-@@PNR@@
-@@FORMAL@@
-@@COVERAGE@@
-@@MUTANTS@@
-@@CI@@
+| layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | reset synchronizers, fast-command decoder, sequencer, framer and I2C target pass (worst: sequencer setup +3.80 ns slow, I2C target hold +0.18 ns fast); weight store, MAC array and input capture not complete (known issues) | `make pnr` |
+| proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 25 proofs and 7 simulation counterparts; the weight-store voter proof now covers every segment kind of both builds and the whole store, every proof unbounded (induction or PDR), covers to depth 80 | `make formal` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | @@COVFIG@@ | `make coverage` |
+| mutants killed | 30 drawn, at most 2 waived | @@MUTFIG@@ | `make mutants` |
+| CI run time | about 30 minutes on 8 cores | @@CIFIG@@ | `make ci` |
 
 "After buffering" is the netlist timed again after OpenROAD's `repair_design -pre_placement`
 has buffered the high-fanout nets, with wires from the library's wire-load model, an ideal clock
@@ -131,8 +131,21 @@ and the dense layer from 193,008 (1,872,489 um²) to 269,142 (2,342,013 um²).
 
 | issue | reason |
 |---|---|
-@@KNOWN@@
+| Fast-corner hold slack is -0.064 ns in both builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. Two synthesis attempts (-0.027 ns on the earlier RTL, -0.064 ns now). In the framer's layout, after clock-tree synthesis and hold repair, the same port has +0.19 ns at the fast corner. |
+| The weight store's layout misses 64 MHz by 0.25 ns. | Best of two attempts, after global routing: a recovery check from the unit's `rst_ni` port through a seven-level buffer tree to about 6,300 flops at the slow corner. The run was stopped in detailed routing for time. In the chip the store's reset comes from the reset synchronizer's voter, not a port, so the unit's port budget may be pessimistic, but this was not shown. |
+| The MAC array's layout is not complete. | One attempt, stopped in detailed routing for time, with +0.93 ns setup after global routing. |
+| The input capture layout is not complete. | The first attempt stopped at pin placement, because the unit takes both whole weight banks at its 2,281 pins. A larger die is set in `syn/config.mk` and the second attempt was still running when this revision was written. |
+| The large build is not laid out. | It is far past 40,000 cells, and the small build, unit by unit, is the one laid out. The large build is synthesized and timed by `make synth`. |
+| The MAC array is larger than before the registered stage controls (large build: conv layer +13% area, dense layer +25%). | The per-row one-hot weight selects and the triplicated groups add cells, and the 8x6 multiplier change saved nothing, because Yosys already narrowed the widened operands. |
+| Power is not measured on this revision. | `make power` was built and first run on the earlier RTL. It was not complete on this revision when it was written. |
+| The netlist upset test and the start from X are not measured on this revision. | `make netlist-test` needed two fixes for the new weight-store hierarchy and the cover modules, and was still running when this revision was written. The large build's netlist was not run. |
+| `make synth` takes about 55 minutes for the large build. | Most of it is ABC mapping the weight store, even with the units kept as separate modules. |
+| A write refused because frames in flight still use the old bank cannot be reached through the ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`). |
+| `large/i2c_bank_load_fmplus` is not in `make test`. | It takes 25 to 45 minutes. `make test-long` runs it, and it was not rerun on this revision. |
+| Two lines of the RTL are never executed by any test and are not excluded. | The odd-count step of the dense layer's tree function, which no build uses, and the I2C bit counter's hold at the acknowledge bit, which no legal bus sequence reaches. |
+| A stuck-closed clock gate of one weight copy is no longer part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
+| With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
 
 ## Release
 
-This revision is not release 1.0, and the version register still reads 0x01. @@RELEASE@@
+This revision is not release 1.0, and the version register still reads 0x01. A release needs a passing layout of every unit, power and the netlist tests measured on the final RTL, and a measured CI time. The weight store, MAC array and input capture layouts, power, and the netlist runs are missing (see the known issues).
