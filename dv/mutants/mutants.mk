@@ -31,12 +31,20 @@ MUTANT_TESTS := $(filter $(MUTANT_SLOW_TESTS),$(MUTANT_ALL_TESTS)) \
   $(filter-out $(MUTANT_SLOW_TESTS),$(MUTANT_ALL_TESTS))
 
 MUTANT_BASE_RESULTS := $(addprefix $(MUTANT_BUILD)/results/base-,$(MUTANT_TESTS))
+
+# Survivors listed in equivalent.tsv are proved equal to the unchanged RTL
+MUTANT_EQUIVALENT_IDS := $(shell awk -F'\t' '!/^\#/ && NF > 1 { print $$1 }' dv/mutants/equivalent.tsv)
+MUTANT_EQUIVALENT_RESULTS := $(addprefix $(MUTANT_BUILD)/results/equivalent-,$(MUTANT_EQUIVALENT_IDS))
 MUTANT_RESULTS := $(addprefix $(MUTANT_BUILD)/results/,$(MUTANT_IDS))
 MUTANT_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 export MUTANT_TABLE MUTANT_BUILD MUTANT_MAKE_FLAGS
 
-.PHONY: mutants $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS)
+.PHONY: mutants $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) $(MUTANT_EQUIVALENT_RESULTS)
+
+$(MUTANT_EQUIVALENT_RESULTS): $(MUTANT_BUILD)/results/equivalent-%:
+	@dv/mutants/prove_equivalent.sh $* > /dev/null
+	@cat $@
 
 # Each test runs on an unchanged copy first, and its rows start when it is done
 $(MUTANT_BASE_RESULTS): $(MUTANT_BUILD)/results/base-%:
@@ -55,9 +63,10 @@ mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "mutants: no rows in $(MUTANT_TABLE)"; exit 1; }
 	@rm -rf $(MUTANT_BUILD)/results
 	@start=$$(date +%s); \
-	$(MUTANT_MAKE) -k -j $(MUTANT_JOBS) $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) || true; \
+	$(MUTANT_MAKE) -k -j $(MUTANT_JOBS) $(MUTANT_EQUIVALENT_RESULTS) $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) || true; \
 	echo "mutant runs took $$(($$(date +%s) - start)) s with $(MUTANT_JOBS) jobs"
-	@python3 dv/mutants/summary.py --base $(MUTANT_BASE_RESULTS) --rows $(MUTANT_RESULTS)
+	@python3 dv/mutants/summary.py --base $(MUTANT_BASE_RESULTS) --rows $(MUTANT_RESULTS) \
+	  --equivalent $(MUTANT_EQUIVALENT_RESULTS)
 
 # One small-build top-level case as a test of its own, for rows that name it.
 # The result file is checked as well, because test-top passes a case that is

@@ -8,6 +8,8 @@ MAX_WAIVERS = 2
 parser = argparse.ArgumentParser()
 parser.add_argument('--base', nargs='*', default=[], help='result files of the unchanged runs')
 parser.add_argument('--rows', nargs='*', default=[], help='result files of the mutant rows')
+parser.add_argument('--equivalent', nargs='*', default=[],
+                    help='result files of the equivalence proofs of rows in equivalent.tsv')
 arguments = parser.parse_args()
 
 failed = 0
@@ -56,8 +58,34 @@ for line in waiver_file.read_text().split('\n') if waiver_file.exists() else []:
 if len(waived) > MAX_WAIVERS:
     complain(f'{len(waived)} rows waived, at most {MAX_WAIVERS} are allowed')
 
+# Survivors proved equivalent
+equivalent_file = pathlib.Path(__file__).with_name('equivalent.tsv')
+listed = {}
+for line in equivalent_file.read_text().split('\n') if equivalent_file.exists() else []:
+    if not line or line.startswith('#'):
+        continue
+    identifier, _, reason = line.partition('\t')
+    if not reason.strip():
+        complain(f'equivalence without a reason: {line}')
+    listed[identifier] = reason
+proved = set()
+for path in arguments.equivalent:
+    fields = read_result(path)
+    if fields is None or len(fields) != 2 or fields[1] not in ('proved', 'unproved'):
+        complain(f'no usable equivalence result ({path})')
+        continue
+    if fields[1] == 'proved':
+        proved.add(fields[0])
+    else:
+        complain(f'row {fields[0]} is listed as equivalent but its proof failed '
+                 f'(log in build/mutants/equivalent/{fields[0]})')
+for identifier in listed:
+    if identifier in waived:
+        complain(f'row {identifier} is both waived and listed as equivalent')
+
 # Mutant rows
-counts = dict.fromkeys(['killed', 'waived', 'survived', 'no-build', 'timeout', 'gone', 'untested'], 0)
+counts = dict.fromkeys(['killed', 'waived', 'equivalent', 'survived', 'no-build', 'timeout', 'gone',
+                        'untested'], 0)
 runs = []
 for path in arguments.rows:
     fields = read_result(path)
@@ -71,6 +99,10 @@ for path in arguments.rows:
         outcome = 'untested'
     if outcome == 'survived' and identifier in waived:
         outcome = 'waived'
+    if outcome == 'survived' and identifier in proved:
+        outcome = 'equivalent'
+    if outcome == 'killed' and identifier in listed:
+        print(f'row {identifier} is killed, its equivalence entry can go')
     if outcome == 'killed' and identifier in waived:
         print(f'row {identifier} is killed, its waiver can go')
     counts[outcome] += 1
@@ -87,5 +119,5 @@ print('slowest runs: ' + ', '.join(f'row {identifier} {seconds} s ({test})'
                                     for seconds, identifier, test in sorted(runs, reverse=True)[:5]))
 print('unchanged runs: ' + ', '.join(f'{test} {seconds} s' for test, seconds in sorted(test_seconds.items())))
 print(', '.join(f'{name} {count}' for name, count in counts.items()))
-print(f'mutants: {counts["killed"] + counts["waived"]} passed, {failed} failed')
+print(f'mutants: {counts["killed"] + counts["waived"] + counts["equivalent"]} passed, {failed} failed')
 sys.exit(1 if failed or not arguments.rows else 0)

@@ -94,9 +94,9 @@ other runs shared it.
 | triplicated copies kept by synthesis | every copy | 450 copies (7,596 flops) small, 591 copies (60,987 flops) large, all in the netlist | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | reset synchronizers, fast-command decoder, sequencer, framer and I2C target pass (worst: sequencer setup +3.80 ns slow, I2C target hold +0.18 ns fast); weight store, MAC array and input capture not complete (known issues) | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 25 proofs and 7 simulation counterparts; the weight-store voter proof now covers every segment kind of both builds and the whole store, every proof unbounded (induction or PDR), covers to depth 80 | `make formal` |
-| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | @@COVFIG@@ | `make coverage` |
-| mutants killed | 30 drawn, at most 2 waived | @@MUTFIG@@ | `make mutants` |
-| CI run time | about 30 minutes on 8 cores | @@CIFIG@@ | `make ci` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 96.0% of lines (651 of 678) and 94.9% of branches (244 of 257) over 86 runs of both builds; 116 of 117 cover points hit, the lane-2 deskew point listed as not hit (known issues) | `make coverage` |
+| mutants killed | 30 drawn, at most 2 waived | on the table before seven rows left it (their lines are gone) and seven were drawn: 28 killed, rows 5 and 28 waived as equivalent. Of the new rows only row 34 has run, a survivor that `make mutants` proves equivalent with Yosys (`dv/mutants/equivalent.tsv`); the full run of this table had not finished when this revision was written | `make mutants` |
+| CI run time | about 30 minutes on 8 cores | lint 9 s, elab 24 s, test 1,654 s, coverage 3 s, formal 98 s (32 runs pass), mutants not finished when this revision was written; measured at a load of 25 to 45 on 8 cores while layouts and other runs shared the machine | `make ci` |
 
 "After buffering" is the netlist timed again after OpenROAD's `repair_design -pre_placement`
 has buffered the high-fanout nets, with wires from the library's wire-load model, an ideal clock
@@ -144,6 +144,8 @@ and the dense layer from 193,008 (1,872,489 um²) to 269,142 (2,342,013 um²).
 | `large/i2c_bank_load_fmplus` is not in `make test`. | It takes 25 to 45 minutes. `make test-long` runs it, and it was not rerun on this revision. |
 | Two lines of the RTL are never executed by any test and are not excluded. | The odd-count step of the dense layer's tree function, which no build uses, and the I2C bit counter's hold at the acknowledge bit, which no legal bus sequence reaches. |
 | A stuck-closed clock gate of one weight copy is no longer part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
+| Cover point `c_lane2_deskew` (lane 2 of the large build at deskew 1 in RUN) is never hit. | No case makes lane 2 the early lane (`lane_skew` makes lane 0 early). It is listed in `dv/coverage/exclusions.txt` until a case is written. |
+| The CI time is not known for the whole run. | `make ci` was started once on this revision's tests, and its test step alone took 28 minutes under heavy load. The mutant step had not finished when this revision was written. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
 
 ## Release
