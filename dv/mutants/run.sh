@@ -13,8 +13,7 @@ timeout_factor=${MUTANT_TIMEOUT_FACTOR:-4}
 timeout_margin=${MUTANT_TIMEOUT_MARGIN:-300}
 verilator=$(command -v "${VERILATOR:-verilator}") || { echo "$id error no-verilator"; exit 1; }
 
-# Tracked files that a test reads. Only the mutated file is ever written, and it is
-# a plain copy, so nothing in the copy can reach back into the worktree.
+# Plain copies of the tracked files that a test reads, about 1 MB
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
