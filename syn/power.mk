@@ -15,13 +15,18 @@ POWER_CYCLES := 8000
 # Where the activity comes from: icarus runs the netlist on the PDK's cell
 # models and dumps every pin, verilator runs the flattened netlist and
 # writes SAIF, rtl runs the RTL and annotates registers, clock gates, named
-# nets and ports only
+# nets and ports only. The large netlist is too slow in Icarus and too big
+# to flatten for Verilator on a shared machine, so it takes the RTL run.
 POWER_SOURCE_small ?= icarus
-POWER_SOURCE_large ?= icarus
+POWER_SOURCE_large ?= rtl
 
 .PHONY: power $(addprefix power-,$(POWER_BUILDS))
 
-power: $(addprefix power-,$(POWER_BUILDS))
+# Both builds run even when the first misses its target
+power:
+	@failed=0; \
+	for build in $(POWER_BUILDS); do $(MAKE) --no-print-directory power-$$build || failed=1; done; \
+	test $$failed -eq 0
 
 $(foreach build,$(POWER_BUILDS),$(eval power-$(build): build/power-$(build)/power_$(POWER_SOURCE_$(build)).txt))
 

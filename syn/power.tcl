@@ -179,7 +179,24 @@ while {[gets $file line] >= 0} {
 }
 close $file
 
-proc unit_power {units} {
+# Cell classes: flops of the triplicated copies, other flops, clock gates,
+# buffers and the remaining logic
+proc cell_class {name ref} {
+  if {[string match "*df*" $ref]} {
+    if {[string match "*g_copy*/*" $name]} {
+      return "copy flops"
+    }
+    return "other flops"
+  } elseif {[string match "*lgcp*" $ref]} {
+    return "clock gates"
+  } elseif {[string match "sg13g2_buf_*" $ref]} {
+    return "buffers"
+  }
+  return "logic"
+}
+
+# Power summed per unit and per cell class
+proc group_power {units} {
   set scene [sta::cmd_scene]
   set sums [dict create]
   set missing 0
@@ -191,18 +208,22 @@ proc unit_power {units} {
       set unit unassigned
       incr missing
     }
+    set class [cell_class $name [get_property $inst ref_name]]
     lassign [sta::instance_power $inst $scene] internal switching leakage total
-    foreach field {internal switching leakage total} value [list $internal $switching $leakage $total] {
-      if {[dict exists $sums "$unit,$field"]} {
-        set value [expr {[dict get $sums "$unit,$field"] + $value}]
+    foreach group [list "unit,$unit" "class,$class"] {
+      dict incr sums "$group,cells"
+      foreach field {internal switching leakage total} value [list $internal $switching $leakage $total] {
+        if {[dict exists $sums "$group,$field"]} {
+          set value [expr {[dict get $sums "$group,$field"] + $value}]
+        }
+        dict set sums "$group,$field" $value
       }
-      dict set sums "$unit,$field" $value
     }
   }
   return [list $sums $missing]
 }
 
-lassign [unit_power $units] full missing
+lassign [group_power $units] full missing
 
 # Every data pin keeps its level and stops toggling
 set still {}
@@ -217,49 +238,60 @@ foreach {pin duty} $still {
 foreach port [all_inputs -no_clocks] {
   sta::set_power_input_port_activity $port 0.0 [lindex [get_property [sta::get_port_pin $port] activity] 1]
 }
-lassign [unit_power $units] clock_only unused
-
-set names {}
-foreach key [dict keys $full] {
-  lappend names [lindex [split $key ,] 0]
-}
-set names [lsort -unique $names]
+lassign [group_power $units] clock_only unused
 
 proc mw {watts} {
   return [format "%8.3f" [expr {$watts * 1e3}]]
 }
 
-puts ""
-puts "Power per unit (mW). Clock is the dynamic power left with every data net still, data the rest."
-puts [format "%-18s %8s %8s %8s %8s %8s %8s" unit internal switching leakage total clock data]
-foreach column {internal switching leakage total clock data} {
-  set sum($column) 0.0
-}
-foreach unit $names {
-  set row(internal) [dict get $full "$unit,internal"]
-  set row(switching) [dict get $full "$unit,switching"]
-  set row(leakage) [dict get $full "$unit,leakage"]
-  set row(total) [dict get $full "$unit,total"]
-  set row(clock) [expr {[dict get $clock_only "$unit,internal"] + [dict get $clock_only "$unit,switching"]}]
-  set row(data) [expr {$row(internal) + $row(switching) - $row(clock)}]
-  set line [format "%-18s" $unit]
-  foreach column {internal switching leakage total clock data} {
-    append line " " [mw $row($column)]
-    set sum($column) [expr {$sum($column) + $row($column)}]
+proc group_table {kind title full clock_only} {
+  set names {}
+  foreach key [dict keys $full] {
+    lassign [split $key ,] group name
+    if {$group == $kind} {
+      lappend names $name
+    }
+  }
+  puts ""
+  puts $title
+  puts [format "%-18s %7s %8s %8s %8s %8s %8s %8s" $kind cells internal switching leakage total clock data]
+  set columns {internal switching leakage total clock data}
+  foreach column $columns {
+    set sum($column) 0.0
+  }
+  set cells 0
+  foreach name [lsort -unique $names] {
+    set key "$kind,$name"
+    foreach column {internal switching leakage total} {
+      set row($column) [dict get $full "$key,$column"]
+    }
+    set row(clock) [expr {[dict get $clock_only "$key,internal"] + [dict get $clock_only "$key,switching"]}]
+    set row(data) [expr {$row(internal) + $row(switching) - $row(clock)}]
+    set line [format "%-18s %7d" $name [dict get $full "$key,cells"]]
+    foreach column $columns {
+      append line " " [mw $row($column)]
+      set sum($column) [expr {$sum($column) + $row($column)}]
+    }
+    incr cells [dict get $full "$key,cells"]
+    puts $line
+  }
+  set line [format "%-18s %7d" total $cells]
+  foreach column $columns {
+    append line " " [mw $sum($column)]
   }
   puts $line
+  return $sum(total)
 }
-set line [format "%-18s" total]
-foreach column {internal switching leakage total clock data} {
-  append line " " [mw $sum($column)]
-}
-puts $line
+
+set title "Power per unit (mW). Clock is the dynamic power left with every data pin still, data the rest."
+set total [group_table unit $title $full $clock_only]
+group_table class "Power per cell class (mW)" $full $clock_only
 if {$missing != 0} {
   puts "units: $missing cells without a unit"
 }
 
 # Target of the requirements
-set total_mw [expr {$sum(total) * 1e3}]
+set total_mw [expr {$total * 1e3}]
 if {$total_mw < $target_mw} {
   puts [format "power %s: %.3f mW, under the target of %s mW" $build $total_mw $target_mw]
 } else {
