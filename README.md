@@ -87,8 +87,8 @@ other runs shared it.
 | latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case, both builds | `make test` |
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every passing case | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles, 232 flips over 2,543 frames (small) and 181 over 1,143 frames (large), stage control copies included: no frame differs, worst correction 32 cycles (weights) and 1 cycle (registers) | `make test` (case `upset_injection`) |
-| upset tolerance, netlist | as for the RTL, on the synthesized copies | not measured on this revision: `make netlist-test` was still running when this revision was written | `make netlist-test` |
-| power, typical corner, 1,000 shower-like frames | under 25 mW large, 8 mW small | not measured on this revision: `make power` was still running for the small build and was not started for the large one | `make power` |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | not measured on this revision; on the earlier RTL's small netlist, 232 flips into all 321 copies over 2,543 frames, every frame bit-exact, worst correction 31 cycles, start from X passes in both builds | `make netlist-test` |
+| power, typical corner, 1,000 shower-like frames | under 25 mW large, 8 mW small | not measured on this revision; on the earlier RTL 18.5 mW small and 184 mW large (RTL-annotated, an overestimate), both over target (known issues) | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup +8.96 ns; after buffering: setup +8.73 ns slow, hold -0.064 ns fast | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup -79.8 ns; after buffering: setup +4.00 ns slow, hold -0.064 ns fast | `make synth` |
 | triplicated copies kept by synthesis | every copy | 450 copies (7,596 flops) small, 591 copies (60,987 flops) large, all in the netlist | `make synth` |
@@ -137,7 +137,8 @@ and the dense layer from 193,008 (1,872,489 um²) to 269,142 (2,342,013 um²).
 | The input capture layout is not complete. | The first attempt stopped at pin placement, because the unit takes both whole weight banks at its 2,281 pins. A larger die is set in `syn/config.mk` and the second attempt was still running when this revision was written. |
 | The large build is not laid out. | It is far past 40,000 cells, and the small build, unit by unit, is the one laid out. The large build is synthesized and timed by `make synth`. |
 | The MAC array is larger than before the registered stage controls (large build: conv layer +13% area, dense layer +25%). | The per-row one-hot weight selects and the triplicated groups add cells, and the 8x6 multiplier change saved nothing, because Yosys already narrowed the widened operands. |
-| Power is not measured on this revision. | `make power` was built and first run on the earlier RTL. It was not complete on this revision when it was written. |
+| Power misses both targets, measured only on the RTL before the registered stage controls. | `make power` gave 18.5 mW for the small build (activity from an Icarus run of the netlist, 107,015 of 107,016 nets annotated), of which 6.4 mW clock and 9.2 mW in buffers that synthesis inserted. The large build gave 184 mW with activity annotated from the RTL onto 91,618 of 779,666 nets, a figure the small build shows to be far too high in the data logic (its netlist-based estimate is near 48 mW). Neither has been rerun on this revision, and no reduction was attempted. |
+| The large build's netlist upset test was not run. | Flattening its netlist for Verilator passed 10 GB within five minutes. Its start from X passed on the earlier RTL. |
 | The netlist upset test and the start from X are not measured on this revision. | `make netlist-test` needed two fixes for the new weight-store hierarchy and the cover modules, and was still running when this revision was written. The large build's netlist was not run. |
 | `make synth` takes about 55 minutes for the large build. | Most of it is ABC mapping the weight store, even with the units kept as separate modules. |
 | A write refused because frames in flight still use the old bank cannot be reached through the ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`). |
