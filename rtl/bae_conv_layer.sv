@@ -62,22 +62,6 @@ module bae_conv_layer
     return 1'b0;
   endfunction
 
-  // Units per group, as even as the load limit allows
-  function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,
-                                             input int unsigned limit);
-    int unsigned most;
-    int unsigned groups;
-    most   = (limit / loads > 0) ? limit / loads : 1;
-    groups = (count + most - 1) / most;
-    return (count + groups - 1) / groups;
-  endfunction
-
-  // Units in group index, of which only the last may be short
-  function automatic int unsigned group_count(input int unsigned index, input int unsigned size,
-                                              input int unsigned count);
-    return (count - index * size < size) ? count - index * size : size;
-  endfunction
-
   // Balanced sum of the first-level pairs
   function automatic bae_conv_acc_t tree_sum(input pairs_t pairs);
     bae_conv_acc_t [PAIRS-1:0] node;

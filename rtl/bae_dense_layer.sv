@@ -60,22 +60,6 @@ module bae_dense_layer
   typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [ROW_W-1:0] row_t;
 
-  // Units per group, as even as the load limit allows
-  function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,
-                                             input int unsigned limit);
-    int unsigned most;
-    int unsigned groups;
-    most   = (limit / loads > 0) ? limit / loads : 1;
-    groups = (count + most - 1) / most;
-    return (count + groups - 1) / groups;
-  endfunction
-
-  // Units in group index, of which only the last may be short
-  function automatic int unsigned group_count(input int unsigned index, input int unsigned size,
-                                              input int unsigned count);
-    return (count - index * size < size) ? count - index * size : size;
-  endfunction
-
   // First levels of the balanced tree, neighbours added pairwise
   function automatic partials_t first_levels(input bae_product_t [CONV_PER_CYCLE-1:0] products);
     partial_t [CONV_PER_CYCLE-1:0] node;

@@ -275,6 +275,22 @@ package bae_pkg;
     return {{(8 - ITEM_W) {1'b0}}, value};
   endfunction
 
+  // Units per group, as even as the load limit allows
+  function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,
+                                             input int unsigned limit);
+    int unsigned most;
+    int unsigned groups;
+    most   = (limit / loads > 0) ? limit / loads : 1;
+    groups = (count + most - 1) / most;
+    return (count + groups - 1) / groups;
+  endfunction
+
+  // Units in group index, of which only the last may be short
+  function automatic int unsigned group_count(input int unsigned index, input int unsigned size,
+                                              input int unsigned count);
+    return (count - index * size < size) ? count - index * size : size;
+  endfunction
+
   // Record of the frame a stage works on, for a stage that takes 8 cycles
   // starting START cycles after the frame's phase 0. Both helpers take the
   // whole sequencer state and use only part of it.
