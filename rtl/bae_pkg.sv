@@ -102,7 +102,7 @@ package bae_pkg;
   localparam int unsigned UNLOCK_FRAMES = 4;
 
   typedef enum logic [1:0] {
-    LANE_HUNT = 2'b01,
+    LANE_HUNT   = 2'b01,
     LANE_LOCKED = 2'b10
   } bae_lane_state_e;
 
@@ -234,9 +234,7 @@ package bae_pkg;
   } bae_events_t;
 
   // Configuration held in the register file
-  typedef struct packed {
-    logic [LANES-1:0] lane_enable;
-  } bae_config_t;
+  typedef struct packed {logic [LANES-1:0] lane_enable;} bae_config_t;
 
   // Helpers
   function automatic logic vote3(input logic a, input logic b, input logic c);
@@ -259,7 +257,9 @@ package bae_pkg;
   // Item value as stored, upper bits cleared for narrow items
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bae_item_t item_mask(input bae_item_addr_t item, input logic [7:0] data);
-    case (item_kind(item))
+    bae_item_kind_e kind;
+    kind = item_kind(item);
+    case (kind)
       ITEM_KIND_CALIB: return bae_item_t'(data[CALIB_W-1:0]);
       ITEM_KIND_WEIGHT: return data[ITEM_W-1:0];
       ITEM_KIND_SHIFT: return bae_item_t'(data[SHIFT_W-1:0]);

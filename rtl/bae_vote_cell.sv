@@ -9,9 +9,12 @@ module bae_vote_cell (
 );
 
 `ifdef BAE_IHP
-  (* keep, dont_touch = 1 *) logic ab_n;
-  (* keep, dont_touch = 1 *) logic bc_n;
-  (* keep, dont_touch = 1 *) logic ca_n;
+  (* keep, dont_touch = 1 *)
+  logic ab_n;
+  (* keep, dont_touch = 1 *)
+  logic bc_n;
+  (* keep, dont_touch = 1 *)
+  logic ca_n;
 
   (* keep, dont_touch = 1 *)
   sg13g2_nand2_1 u_ab (
