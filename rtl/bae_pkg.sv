@@ -102,7 +102,7 @@ package bae_pkg;
   localparam int unsigned UNLOCK_FRAMES = 4;
 
   typedef enum logic [1:0] {
-    LANE_HUNT = 2'b01,
+    LANE_HUNT   = 2'b01,
     LANE_LOCKED = 2'b10
   } bae_lane_state_e;
 
@@ -234,9 +234,7 @@ package bae_pkg;
   } bae_events_t;
 
   // Configuration held in the register file
-  typedef struct packed {
-    logic [LANES-1:0] lane_enable;
-  } bae_config_t;
+  typedef struct packed {logic [LANES-1:0] lane_enable;} bae_config_t;
 
   // Helpers
   function automatic logic vote3(input logic a, input logic b, input logic c);
@@ -259,7 +257,9 @@ package bae_pkg;
   // Item value as stored, upper bits cleared for narrow items
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bae_item_t item_mask(input bae_item_addr_t item, input logic [7:0] data);
-    case (item_kind(item))
+    bae_item_kind_e kind;
+    kind = item_kind(item);
+    case (kind)
       ITEM_KIND_CALIB: return bae_item_t'(data[CALIB_W-1:0]);
       ITEM_KIND_WEIGHT: return data[ITEM_W-1:0];
       ITEM_KIND_SHIFT: return bae_item_t'(data[SHIFT_W-1:0]);
@@ -273,6 +273,22 @@ package bae_pkg;
     if (item_kind(item) == ITEM_KIND_WEIGHT) return {{(8 - ITEM_W) {value[ITEM_W-1]}}, value};
     if (item_kind(item) == ITEM_KIND_NONE) return 8'h00;
     return {{(8 - ITEM_W) {1'b0}}, value};
+  endfunction
+
+  // Units per group, as even as the load limit allows
+  function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,
+                                             input int unsigned limit);
+    int unsigned most;
+    int unsigned groups;
+    most   = (limit / loads > 0) ? limit / loads : 1;
+    groups = (count + most - 1) / most;
+    return (count + groups - 1) / groups;
+  endfunction
+
+  // Units in group index, of which only the last may be short
+  function automatic int unsigned group_count(input int unsigned index, input int unsigned size,
+                                              input int unsigned count);
+    return (count - index * size < size) ? count - index * size : size;
   endfunction
 
   // Record of the frame a stage works on, for a stage that takes 8 cycles
