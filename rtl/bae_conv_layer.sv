@@ -194,6 +194,7 @@ module bae_conv_layer
   logic         [         PARTS-1:0]           part_select_d;
   logic         [CONV_PER_CYCLE-1:0]           slot_mismatch;
   bae_product_t [CONV_PER_CYCLE-1:0][TAPS-1:0] product;
+  logic         [CONV_PER_CYCLE-1:0][TAPS-1:0] tap_live;
 
   assign part_select_d = part_select(seq_next_i);
 
@@ -239,6 +240,7 @@ module bae_conv_layer
         assign active = |activation;
         assign weight = active ? weight_row[t] : '0;
         assign product[j][t] = $signed({1'b0, activation}) * weight;
+        assign tap_live[j][t] = active;
 
 `ifdef BAE_ASSERTIONS_ON
         bae_act_t view_activation;
@@ -258,7 +260,8 @@ module bae_conv_layer
                         activation == view_activation && weight == view_weight_row[t],
                     clk_i, rst_ni)
       end else begin : g_padding
-        assign product[j][t] = '0;
+        assign product[j][t]  = '0;
+        assign tap_live[j][t] = 1'b0;
       end
     end
 
@@ -268,6 +271,8 @@ module bae_conv_layer
   // Products and first adder level
   logic                        issue_valid_d;
   logic   [   ISSUE_GATES-1:0] issue_mismatch;
+  logic   [   ISSUE_GATES-1:0] issue_live_q;
+  logic   [CONV_PER_CYCLE-1:0] slot_live;
   pairs_t [CONV_PER_CYCLE-1:0] pair_d;
   pairs_t [CONV_PER_CYCLE-1:0] pair_q;
 
@@ -288,6 +293,7 @@ module bae_conv_layer
     localparam int unsigned COUNT = group_count(k, SLOTS_PER_GATE, CONV_PER_CYCLE);
 
     logic               enable;
+    logic               live;
     logic               gated_clk;
     pairs_t [COUNT-1:0] group_q;
 
@@ -302,9 +308,13 @@ module bae_conv_layer
         .mismatch_o(issue_mismatch[k])
     );
 
+    // Slots whose taps all read zero are skipped, and the flag marks the
+    // cycles in which the group was loaded
+    assign live = enable && (|tap_live[FIRST+:COUNT]);
+
     bae_clock_gate u_issue_gate (
         .clk_i   (clk_i),
-        .enable_i(enable),
+        .enable_i(live),
         .gclk_o  (gated_clk)
     );
 
@@ -316,7 +326,16 @@ module bae_conv_layer
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issue_live_q[k] <= 1'b0;
+      end else begin
+        issue_live_q[k] <= live;
+      end
+    end
+
     assign pair_q[FIRST+:COUNT] = group_q;
+    assign slot_live[FIRST+:COUNT] = {COUNT{issue_live_q[k]}};
 
     `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
   end
@@ -326,6 +345,8 @@ module bae_conv_layer
   logic                               tree_valid;
   logic                               tree_mismatch;
   logic                               tree_clk;
+  logic                               tree_live;
+  logic                               tree_live_q;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
@@ -344,15 +365,25 @@ module bae_conv_layer
 
   always_comb begin
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
-      sum_d[j] = tree_sum(pair_q[j]);
+      sum_d[j] = slot_live[j] ? tree_sum(pair_q[j]) : '0;
     end
   end
 
+  assign tree_live = tree_valid && (|issue_live_q);
+
   bae_clock_gate u_tree_gate (
       .clk_i   (clk_i),
-      .enable_i(tree_valid),
+      .enable_i(tree_live),
       .gclk_o  (tree_clk)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_live_q <= 1'b0;
+    end else begin
+      tree_live_q <= tree_live;
+    end
+  end
 
   always_ff @(posedge tree_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -403,7 +434,7 @@ module bae_conv_layer
   always_comb begin
     result_shift = shift_i[result_bank];
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
-      activation_d[j] = requantize(sum_q[j], result_shift);
+      activation_d[j] = requantize(tree_live_q ? sum_q[j] : '0, result_shift);
       nonzero_d[j] = |activation_d[j];
     end
   end
@@ -443,6 +474,10 @@ module bae_conv_layer
   `BAE_ASSERT_INIT(a_reset_view_idle, row_select(RESET_VIEW) == '0)
 
   `BAE_ASSERT(a_result_held, !result_valid |=> $stable(activation_o), clk_i, rst_ni)
+
+  for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_skip
+    `BAE_ASSERT(a_skipped_slot_zero, !(|tap_live[j]) |-> pair_d[j] == '0, clk_i, rst_ni)
+  end
 
   // Each control holds the decode of the current view
   `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)

@@ -3,10 +3,11 @@
 // Dense layer of the MAC array. Each cycle it takes the P conv activations of one group and
 // multiplies them with the matching weights of every latent, an outer product of P x LATENTS
 // multipliers. Per latent the products go through a two-stage adder tree into an accumulator that
-// restarts with the first group of a frame. After the eighth group the accumulators are rounded and
-// clamped into the latents, which then hold for a whole frame slot. The controls are decoded from
-// the sequencer's next view into triplicated registers, one per latent row for the weight select
-// and one per clock gate, so no single control net reaches more than about a hundred loads.
+// restarts with the first group of a frame, and a group whose activations are all zero is skipped.
+// After the eighth group the accumulators are rounded and clamped into the latents, which then hold
+// for a whole frame slot. The controls are decoded from the sequencer's next view into triplicated
+// registers, one per group of latent rows for the weight select and one per clock gate, so no single
+// control net reaches more than about a hundred loads.
 module bae_dense_layer
   import bae_pkg::*;
 (
@@ -42,17 +43,20 @@ module bae_dense_layer
   localparam int unsigned SELECTS = 2 * WORDS_PER_FRAME;
   localparam int unsigned ROW_W = CONV_PER_CYCLE * WEIGHT_W;
 
-  // Latents per clock gate and per restart group
+  // Latents per clock gate, per restart group and per weight select
   localparam int unsigned GATE_FLOPS = 256;
   localparam int unsigned RESTART_LOADS = 100;
+  localparam int unsigned SELECT_LOADS = 100;
   localparam int unsigned ISSUE_ROWS = group_size(LATENTS, PARTIALS * PARTIAL_W, GATE_FLOPS);
   localparam int unsigned TREE_ROWS = group_size(LATENTS, TREE_W, GATE_FLOPS);
   localparam int unsigned ACC_ROWS = group_size(LATENTS, DENSE_ACC_W, GATE_FLOPS);
   localparam int unsigned RESTART_ROWS = group_size(LATENTS, DENSE_ACC_W, RESTART_LOADS);
+  localparam int unsigned SELECT_ROWS = group_size(LATENTS, ROW_W, SELECT_LOADS);
   localparam int unsigned ISSUE_GATES = (LATENTS + ISSUE_ROWS - 1) / ISSUE_ROWS;
   localparam int unsigned TREE_GATES = (LATENTS + TREE_ROWS - 1) / TREE_ROWS;
   localparam int unsigned ACC_GATES = (LATENTS + ACC_ROWS - 1) / ACC_ROWS;
   localparam int unsigned RESTARTS = (LATENTS + RESTART_ROWS - 1) / RESTART_ROWS;
+  localparam int unsigned SELECT_GROUPS = (LATENTS + SELECT_ROWS - 1) / SELECT_ROWS;
 
   typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef partial_t [PARTIALS-1:0] partials_t;
@@ -166,6 +170,8 @@ module bae_dense_layer
   logic                          operand_mismatch;
   logic     [CONV_PER_CYCLE-1:0] active;
   bae_act_t [CONV_PER_CYCLE-1:0] multiplicand;
+  logic                          any_nonzero;
+  logic                          issue_live_q;
 
   assign issue_valid_d = stage_record(seq_next_i, DENSE_ISSUE_START).valid;
 
@@ -187,20 +193,29 @@ module bae_dense_layer
     end
   end
 
-  // Outer product. Each latent row selects its own weights, and an empty
-  // select for a frame that is not valid isolates the weight operands.
-  logic         [SELECTS-1:0]                     row_select_d;
-  logic         [LATENTS-1:0]                     select_mismatch;
-  bae_product_t [LATENTS-1:0][CONV_PER_CYCLE-1:0] product;
+  // Live flags of the issue and tree stages. They are datapath state like the
+  // sums they mark, so an upset in one spoils at most the frame in flight.
+  assign any_nonzero = |nonzero_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_live_q <= 1'b0;
+    end else begin
+      issue_live_q <= |active;
+    end
+  end
+
+  // Outer product. Each latent row picks its own weights with the select of its
+  // group, and an empty select for a frame that is not valid isolates the
+  // weight operands.
+  logic         [      SELECTS-1:0]                     row_select_d;
+  logic         [SELECT_GROUPS-1:0][       SELECTS-1:0] group_select;
+  logic         [SELECT_GROUPS-1:0]                     select_mismatch;
+  bae_product_t [      LATENTS-1:0][CONV_PER_CYCLE-1:0] product;
 
   assign row_select_d = row_select(seq_next_i);
 
-  for (genvar l = 0; l < LATENTS; l++) begin : g_latent
-    logic        [       SELECTS-1:0] row_select_q;
-    row_t        [       SELECTS-1:0] row_bits;
-    row_t                             row_selected;
-    bae_weight_t [CONV_PER_CYCLE-1:0] weight_row;
-
+  for (genvar k = 0; k < SELECT_GROUPS; k++) begin : g_select
     bae_tmr_reg #(
         .WIDTH      (SELECTS),
         .RESET_VALUE(row_select(RESET_VIEW))
@@ -208,9 +223,20 @@ module bae_dense_layer
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .d_i       (row_select_d),
-        .q_o       (row_select_q),
-        .mismatch_o(select_mismatch[l])
+        .q_o       (group_select[k]),
+        .mismatch_o(select_mismatch[k])
     );
+
+    `BAE_ASSERT(a_select_follows_view, group_select[k] == row_select(view_q), clk_i, rst_ni)
+  end
+
+  for (genvar l = 0; l < LATENTS; l++) begin : g_latent
+    logic        [       SELECTS-1:0] row_select_q;
+    row_t        [       SELECTS-1:0] row_bits;
+    row_t                             row_selected;
+    bae_weight_t [CONV_PER_CYCLE-1:0] weight_row;
+
+    assign row_select_q = group_select[l/SELECT_ROWS];
 
     for (genvar s = 0; s < SELECTS; s++) begin : g_group
       localparam int unsigned BANK = s / WORDS_PER_FRAME;
@@ -242,8 +268,6 @@ module bae_dense_layer
                       weight == weight_i[view_bank][l][int'(view_step)*CONV_PER_CYCLE+j],
                   clk_i, rst_ni)
     end
-
-    `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)
   end
 
   // Products and first adder levels
@@ -278,7 +302,7 @@ module bae_dense_layer
 
     bae_clock_gate u_issue_gate (
         .clk_i   (clk_i),
-        .enable_i(enable),
+        .enable_i(enable && any_nonzero),
         .gclk_o  (gated_clk)
     );
 
@@ -299,6 +323,7 @@ module bae_dense_layer
   logic                   tree_valid_d;
   tree_t [   LATENTS-1:0] sum_d;
   tree_t [   LATENTS-1:0] sum_q;
+  logic  [   LATENTS-1:0] tree_live;
   logic  [TREE_GATES-1:0] tree_mismatch;
 
   assign tree_valid_d = stage_record(seq_next_i, TREE_STAGE).valid;
@@ -315,6 +340,7 @@ module bae_dense_layer
 
     logic              enable;
     logic              gated_clk;
+    logic              live_q;
     tree_t [COUNT-1:0] group_q;
 
     bae_tmr_reg #(
@@ -330,7 +356,7 @@ module bae_dense_layer
 
     bae_clock_gate u_tree_gate (
         .clk_i   (clk_i),
-        .enable_i(enable),
+        .enable_i(enable && issue_live_q),
         .gclk_o  (gated_clk)
     );
 
@@ -342,7 +368,16 @@ module bae_dense_layer
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q <= 1'b0;
+      end else begin
+        live_q <= enable && issue_live_q;
+      end
+    end
+
     assign sum_q[FIRST+:COUNT] = group_q;
+    assign tree_live[FIRST+:COUNT] = {COUNT{live_q}};
 
     `BAE_ASSERT(a_enable_follows_view, enable == stage_record(view_q, TREE_STAGE).valid, clk_i,
                 rst_ni)
@@ -385,7 +420,7 @@ module bae_dense_layer
 
   always_comb begin
     for (int unsigned l = 0; l < LATENTS; l++) begin
-      acc_d[l] = (restart[l] ? '0 : acc_q[l]) + bae_dense_acc_t'(sum_q[l]);
+      acc_d[l] = (restart[l] ? '0 : acc_q[l]) + (tree_live[l] ? bae_dense_acc_t'(sum_q[l]) : '0);
     end
   end
 
@@ -408,9 +443,10 @@ module bae_dense_layer
         .mismatch_o(acc_mismatch[k])
     );
 
+    // A restart always loads, because the accumulator may hold the last frame
     bae_clock_gate u_acc_gate (
         .clk_i   (clk_i),
-        .enable_i(enable),
+        .enable_i(enable && (restart[FIRST] || (|tree_live[FIRST+:COUNT]))),
         .gclk_o  (gated_clk)
     );
 
@@ -504,6 +540,7 @@ module bae_dense_layer
   end
 
   `BAE_ASSERT(a_latent_held, !latent_load_q |=> $stable(latent_o), clk_i, rst_ni)
+  `BAE_ASSERT(a_skipped_cycle_zero, !(|active) |-> partial_d == '0, clk_i, rst_ni)
 
   // Each control holds the decode of the current view
   `BAE_ASSERT(a_valid_follows_view, issue_valid == view_valid, clk_i, rst_ni)

@@ -413,7 +413,7 @@ module bae_mac_tb;
       1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
       2: u_dut.u_conv_layer.g_issue_gate[0].u_issue_enable.g_copy[2].u_copy.q_q ^= 1'b1;
       3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
-      4: u_dut.u_dense_layer.g_latent[3].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
+      4: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
       5: u_dut.u_dense_layer.u_issue_valid.g_copy[2].u_copy.q_q ^= 1'b1;
       6: u_dut.u_dense_layer.g_acc_restart[0].u_acc_restart.g_copy[0].u_copy.q_q ^= 1'b1;
       default: u_dut.u_dense_layer.u_latent_enable.g_copy[1].u_copy.q_q ^= 1'b1;
