@@ -57,9 +57,10 @@ These registers are control, so each is triplicated like the rest of control. A 
 one register with three copies in kept hierarchies and one voter, loaded in every cycle from the
 decode of ``seq_next``. A group drives at most about a hundred loads, and a control that reaches
 more loads is split into several groups with the same input, each placed beside its own loads. For
-example, the dense layer has one group per latent row, each driving the 72 weight multiplexers of
-that row, and the conv layer has one group per set of about a dozen multiplier slots for the
-operand isolation. A clock gate drives at most 256 flops, and each gate's enable comes from a
+example, the dense layer of the large build has one group per latent row, each driving the 72
+weight multiplexers of that row, while in the small build one group drives the 12 multiplexers of
+each of its eight rows. The conv layer has one group per set of about a dozen multiplier slots for
+the operand isolation. A clock gate drives at most 256 flops, and each gate's enable comes from a
 voter of its own.
 
 Because a group is reloaded every cycle from the sequencer's next view and not from its own voted
