@@ -46,6 +46,11 @@ $(MUTANT_EQUIVALENT_RESULTS): $(MUTANT_BUILD)/results/equivalent-%:
 	@dv/mutants/prove_equivalent.sh $* > /dev/null
 	@cat $@
 
+# Proof of one row alone, listed in equivalent.tsv or not. Fails unless proved.
+mutant-proof-%:
+	@dv/mutants/prove_equivalent.sh $*
+	@test "$$(cut -d' ' -f2 $(MUTANT_BUILD)/results/equivalent-$*)" = proved
+
 # Each test runs on an unchanged copy first, and its rows start when it is done
 $(MUTANT_BASE_RESULTS): $(MUTANT_BUILD)/results/base-%:
 	@MUTANT_MAKE_FLAGS='$(MUTANT_MAKE_FLAGS) $(MUTANT_MAKE_FLAGS_$*)' dv/mutants/run.sh base $* > /dev/null

@@ -1,38 +1,53 @@
 #!/usr/bin/env bash
 # Prove one mutant row equivalent to the unchanged RTL with Yosys's equiv passes
-# usage: dv/mutants/prove_equivalent.sh ID    prints: ID proved|unproved
+# usage: dv/mutants/prove_equivalent.sh ID
+# prints: ID proved|unproved|not-logic|gone|ambiguous|timeout|error
 # The unit is read in the small build, flattened, and its mutated copy must
 # match it on every output and register for every input sequence.
 set -u
 id=$1
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 build=${MUTANT_BUILD:-build/mutants}
+limit=${MUTANT_PROOF_TIMEOUT:-1800}
 work=$build/equivalent/$id
 results=$build/results
 mkdir -p "$work" "$results"
+rm -f "$results/equivalent-$id"
+
+finish() {
+  echo "$id $1" | tee "$results/equivalent-$id"
+  exit 0
+}
 
 row=$(grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id')
-[ -n "$row" ] || { echo "$id unproved" | tee "$results/equivalent-$id"; exit 0; }
+[ -n "$row" ] || finish error
 IFS=$'\t' read -r _ _ unit line old new _ <<<"$row"
 
-# Mutated copy of the unit's file, under its own module name
-python3 - "rtl/$unit.sv" "$line" "$old" "$new" "$work/${unit}_mutant.sv" "$unit" <<'PYTHON'
-import sys
-path, line, old, new, out, unit = sys.argv[1:]
-lines = open(path).read().split('\n')
-target = int(line) - 1
-if target >= len(lines) or lines[target].strip() != old:
-    hits = [n for n, text in enumerate(lines) if text.strip() == old]
-    if len(hits) != 1:
-        sys.exit(1)
-    target = hits[0]
-indent = lines[target][:len(lines[target]) - len(lines[target].lstrip())]
-lines[target] = indent + new
-open(out, 'w').write('\n'.join(lines).replace(f'module {unit}', f'module {unit}_mutant', 1))
-PYTHON
-[ $? -eq 0 ] || { echo "$id unproved" | tee "$results/equivalent-$id"; exit 0; }
+# Mutated copy and probe copy of the unit's file, under their own module names.
+# The probe puts three names in a row on the mutated line, which is a syntax
+# error wherever the line is compiled.
+apply=$(dirname "$0")/apply.py
+target=$(python3 "$apply" "rtl/$unit.sv" "$line" "$old" "$new" "$work/${unit}_mutant.sv" \
+  --module "${unit}_mutant" 2>"$work/apply.log")
+case $? in
+  0) ;;
+  3) finish gone ;;
+  4) finish ambiguous ;;
+  *) finish error ;;
+esac
+python3 "$apply" "rtl/$unit.sv" "$line" "$old" 'bae_mutant_probe bae_mutant_probe bae_mutant_probe;' \
+  "$work/${unit}_probe.sv" --module "${unit}_probe" >/dev/null || finish error
 
 sources=$(grep '\.sv$' rtl/bae_small.f | grep -v "/$unit.sv$" | tr '\n' ' ')
+
+# A line that the proof does not compile, such as one inside an assertion
+# macro or a disabled ifdef, would be proved equal without being compared
+# shellcheck disable=SC2086
+TMPDIR=/tmp yosys -q -l "$work/probe.log" \
+  -p "read_slang -D BAE_SMALL -I rtl $sources $work/${unit}_probe.sv --top ${unit}_probe" \
+  >/dev/null 2>&1 && finish not-logic
+grep -q "${unit}_probe.sv:$target:" "$work/probe.log" || finish error
+
 cat >"$work/equivalent.ys" <<YOSYS
 read_slang -D BAE_SMALL -I rtl $sources rtl/$unit.sv --top $unit
 proc; flatten; opt_clean
@@ -52,8 +67,13 @@ equiv_induct -undef
 equiv_status -assert
 YOSYS
 
-if TMPDIR=/tmp yosys -q -l "$work/equivalent.log" "$work/equivalent.ys" >/dev/null 2>&1; then
-  echo "$id proved" | tee "$results/equivalent-$id"
-else
-  echo "$id unproved" | tee "$results/equivalent-$id"
+TMPDIR=/tmp timeout -k 30 "$limit" yosys -q -l "$work/equivalent.log" "$work/equivalent.ys" >/dev/null 2>&1
+status=$?
+
+# Only the last pass decides, and a proof over no cells proves nothing
+[ $status -eq 124 ] || [ $status -eq 137 ] && finish timeout
+if [ $status -eq 0 ] && grep -Eq '^ +Of those cells [1-9][0-9]* are proven and 0 are unproven' "$work/equivalent.log"; then
+  finish proved
 fi
+grep -q "unproven \$equiv cells in 'equiv_status -assert'" "$work/equivalent.log" && finish unproved
+finish error

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Run one row of the mutant table, or one test on an unchanged copy, in a copy of the tree.
-# usage: dv/mutants/run.sh ID          prints: ID killed|survived|no-build|timeout|gone|untested TEST SECONDS
+# usage: dv/mutants/run.sh ID          prints: ID killed|survived|no-build|timeout|gone|ambiguous|untested TEST SECONDS
 #        dv/mutants/run.sh base TEST   prints: base TEST passed|failed|no-build|timeout SECONDS
 set -u
 id=$1
@@ -95,23 +95,13 @@ add_wrapper "$work"
 
 # Apply the fault to its line, or to the one line that still holds the old text
 file=$work/rtl/$unit.sv
-if ! python3 - "$file" "$line" "$old" "$new" <<'PYTHON'; then
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split('\n')
-target = line - 1
-if target >= len(lines) or lines[target].strip() != old:
-    hits = [n for n, text in enumerate(lines) if text.strip() == old]
-    if len(hits) != 1:
-        sys.exit(1)
-    target = hits[0]
-indent = lines[target][:len(lines[target]) - len(lines[target].lstrip())]
-lines[target] = indent + new
-open(path, 'w').write('\n'.join(lines))
-PYTHON
-  echo "$id gone $test 0" | tee "$results/$id"
-  exit 0
-fi
+python3 "$(dirname "$0")/apply.py" "$file" "$line" "$old" "$new" "$file" >/dev/null 2>"$work/apply.log"
+case $? in
+  0) ;;
+  3) echo "$id gone $test 0" | tee "$results/$id"; exit 0 ;;
+  4) echo "$id ambiguous $test 0" | tee "$results/$id"; exit 0 ;;
+  *) echo "$id error apply"; exit 1 ;;
+esac
 
 # A wall-clock time-out is no kill; the limit scales with the unchanged run
 limit=$((timeout_factor * base_seconds + timeout_margin))

@@ -68,16 +68,24 @@ for line in equivalent_file.read_text().split('\n') if equivalent_file.exists() 
     if not reason.strip():
         complain(f'equivalence without a reason: {line}')
     listed[identifier] = reason
+proof_failures = {
+    'unproved': 'the equiv passes left unproven cells',
+    'not-logic': 'its line is outside the logic that the proof reads (an assertion or a disabled ifdef)',
+    'gone': 'its line is gone',
+    'ambiguous': 'its line has moved and its text is on several lines',
+    'timeout': 'the proof timed out',
+    'error': 'the proof did not run (parse error, missing row or no cells compared)',
+}
 proved = set()
 for path in arguments.equivalent:
     fields = read_result(path)
-    if fields is None or len(fields) != 2 or fields[1] not in ('proved', 'unproved'):
+    if fields is None or len(fields) != 2 or fields[1] not in ('proved', *proof_failures):
         complain(f'no usable equivalence result ({path})')
         continue
     if fields[1] == 'proved':
         proved.add(fields[0])
     else:
-        complain(f'row {fields[0]} is listed as equivalent but its proof failed '
+        complain(f'row {fields[0]} is listed as equivalent but is not proved, {proof_failures[fields[1]]} '
                  f'(log in build/mutants/equivalent/{fields[0]})')
 for identifier in listed:
     if identifier in waived:
@@ -85,7 +93,7 @@ for identifier in listed:
 
 # Mutant rows
 counts = dict.fromkeys(['killed', 'waived', 'equivalent', 'survived', 'no-build', 'timeout', 'gone',
-                        'untested'], 0)
+                        'ambiguous', 'untested'], 0)
 runs = []
 for path in arguments.rows:
     fields = read_result(path)
@@ -114,6 +122,9 @@ for path in arguments.rows:
         complain(f'not counted, {test} fails without the mutant: row {identifier}')
     elif outcome in ('no-build', 'gone'):
         complain(f'row {identifier} is {outcome} and leaves the table')
+    elif outcome == 'ambiguous':
+        complain(f'row {identifier} has moved and its old text is on several lines, '
+                 f'its line number needs updating (build/mutants/{identifier}/apply.log)')
 
 print('slowest runs: ' + ', '.join(f'row {identifier} {seconds} s ({test})'
                                     for seconds, identifier, test in sorted(runs, reverse=True)[:5]))
