@@ -24,8 +24,9 @@ row=$(grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id')
 IFS=$'\t' read -r _ _ unit line old new _ <<<"$row"
 
 # Mutated copy and probe copy of the unit's file, under their own module names.
-# The probe puts three names in a row on the mutated line, which is a syntax
-# error wherever the line is compiled.
+# The probe puts three names in front of the old text, which is a syntax error
+# wherever the line is compiled. The old text stays so that the brackets still
+# pair up when the line closes a macro call.
 apply=$(dirname "$0")/apply.py
 target=$(python3 "$apply" "rtl/$unit.sv" "$line" "$old" "$new" "$work/${unit}_mutant.sv" \
   --module "${unit}_mutant" 2>"$work/apply.log")
@@ -35,7 +36,7 @@ case $? in
   4) finish ambiguous ;;
   *) finish error ;;
 esac
-python3 "$apply" "rtl/$unit.sv" "$line" "$old" 'bae_mutant_probe bae_mutant_probe bae_mutant_probe;' \
+python3 "$apply" "rtl/$unit.sv" "$line" "$old" "bae_mutant_probe bae_mutant_probe bae_mutant_probe $old" \
   "$work/${unit}_probe.sv" --module "${unit}_probe" >/dev/null || finish error
 
 sources=$(grep '\.sv$' rtl/bae_small.f | grep -v "/$unit.sv$" | tr '\n' ' ')
