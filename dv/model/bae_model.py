@@ -309,6 +309,11 @@ class Scenario:
                 number(text)
         elif kind == "frame":
             raw_frames.append(words[1:])
+        elif kind == "reserved":
+            # The lane words come from the trace, so the reserved field only needs to be valid here
+            self.expect(words, WORDS_PER_FRAME + 1)
+            if any(hex_number(text) > 0xF for text in words[1:]):
+                raise ModelError("reserved values are 4-bit")
         elif kind == "preload":
             self.expect(words, 4)
             self.preloads.append((number(words[1]), number(words[2]), hex_number(words[3])))

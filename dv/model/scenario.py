@@ -97,6 +97,7 @@ class Case:
         self.frames = []
         self.delays = [0] * self.build.lanes
         self.enables = [1] * self.build.lanes
+        self.reserved = None
         self.items = {}
         self.events = []
         self.fcmd_phase = 0
@@ -401,6 +402,8 @@ class Case:
                  "i2c_timing " + " ".join(str(value) for value in self.i2c_timing)]
         for lane in range(build.lanes):
             lines.append(f"lane {lane} {self.delays[lane]} {self.enables[lane]}")
+        if self.reserved is not None:
+            lines.append("reserved " + " ".join(f"{value:x}" for value in self.reserved))
         for (bank, item), value in sorted(self.items.items()):
             if value:
                 lines.append(f"preload {bank} {item} 0x{value:x}")

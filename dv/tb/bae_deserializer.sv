@@ -21,6 +21,7 @@ module bae_deserializer
 
   frame_t frames[$];
   longint delay[LANES] = '{default: 0};
+  logic [3:0] reserved[WORDS_PER_FRAME] = '{default: '0};
 
   // Scenario interface
   function automatic void add_frame(input frame_t frame);
@@ -32,6 +33,10 @@ module bae_deserializer
       $fatal(1, "deserializer: lane %0d delay %0d out of range", lane, bits);
     end
     delay[lane] = longint'(bits);
+  endfunction
+
+  function automatic void set_reserved(input int word, input logic [3:0] value);
+    reserved[word] = value;
   endfunction
 
   function automatic longint floor_div(input longint value, input longint divisor);
@@ -48,7 +53,7 @@ module bae_deserializer
     word  = int'(index % STREAM_WORDS_PER_FRAME);
     return {
       (word == 0) ? START_HEADER : NEXT_HEADER,
-      4'b0000,
+      reserved[word],
       frames[frame][CHANNELS_PER_LANE*lane+2*word+1],
       frames[frame][CHANNELS_PER_LANE*lane+2*word]
     };

@@ -254,6 +254,14 @@ module bae_tb
           deserializer.add_frame(frame);
         end
 
+        "reserved": begin
+          expect_words(words, WORDS_PER_FRAME + 1);
+          for (int word = 0; word < WORDS_PER_FRAME; word++) begin
+            if (hex_number(words[word+1]) > 'hf) $fatal(1, "scenario: reserved value %s", words[word+1]);
+            deserializer.set_reserved(word, 4'(hex_number(words[word+1])));
+          end
+        end
+
         "preload": begin
           expect_words(words, 4);
           preload_bank.push_back(number(words[1]));
