@@ -206,10 +206,9 @@ The block works on a fixed 8-cycle schedule. A 3-bit phase counts the cycles of 
 and phase 0 of a frame is the cycle in which word 0 of the latest lane is in its aligned register.
 
 A lane takes part in the timing in cycle *t* when it is locked in cycle *t* and its enable bit was 1
-in cycle *t* - 1. The sequencer decides one cycle ahead, so a new ``LANE_ENABLE`` value reaches the
-timing one cycle after it can be read back. A *marker* occurs in cycle *t* when at least one such
-lane holds its word 0 in cycle *t* and no such lane holds its word 7 in cycle *t*. For lanes that are
-at most one word apart, the marker is therefore the frame start of the latest lane.
+in cycle *t* - 1. A *marker* occurs in cycle *t* when at least one such lane holds its word 0 in
+cycle *t* and no such lane holds its word 7 in cycle *t*. For lanes that are at most one word apart,
+the marker is therefore the frame start of the latest lane.
 
 The sequencer is in ACQUIRE or RUN.
 
@@ -261,8 +260,39 @@ Good lanes and lane errors
 A lane is good for a frame when its enable bit was 1 at the frame's phase 0, it was locked in all
 eight cycles of the slot, and its header after deskew was ``1010`` at phase 0 and ``0101`` at
 phases 1 to 7. The 16 channels of a lane that is not good are replaced by zero for that frame. If
-the lane is enabled, the frame carries the lane-error flag, the lane's error counter advances by
-one and the lane-error sticky flag is set. A disabled lane is zeroed silently.
+the lane was enabled at the frame's phase 0, the frame carries the lane-error flag, the lane's error
+counter advances by one and the lane-error sticky flag is set. A disabled lane is zeroed silently.
+
+Changing the lane enables
+-------------------------
+
+A write to ``LANE_ENABLE`` committed in cycle *W* reads back from cycle *W* + 1, the cycle in which
+the target starts to drive its acknowledge. Each use of the enable bits picks up the new value at its
+own point:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Use of the enable bits
+     - First use of the new value
+   * - Good-lane check, zeroing and lane-error flag of a frame
+     - The frame whose phase 0 is in cycle *W* + 1 or later
+   * - Taking part in the timing (markers)
+     - Cycle *W* + 2
+   * - Counting a loss of lock
+     - A loss whose event cycle (see Counters) is *W* + 1 or later
+
+A frame keeps the enables of its phase 0 for its whole slot, so the 16 channels of a lane are
+either all taken from the lane or all zero. For example, take a write committed at phase 3 of a
+frame. A lane that it enables is still zeroed in that frame, and the frame gets no lane-error flag
+from it. A lane that it disables is still checked and captured in that frame, and if it is not good
+it still sets the frame's lane-error flag and advances its error counter. The next frame uses the
+new enables throughout.
+
+A lane enabled while it runs one word behind the others moves the marker one cycle later. As with a
+disabled latest lane, the second of those misses re-phases the sequencer and the frames in flight
+are dropped.
 
 Latency
 -------
@@ -598,7 +628,8 @@ them and to read-only registers are acknowledged and ignored. Bits not listed re
      - ``LANE_LOCK``
      - RO
      - ``0x00``
-     - Bit *l*: lane *l* is LOCKED.
+     - Bit *l*: lane *l* is LOCKED in the next cycle. The bit rises in the cycle of the sixteenth
+       accepted header and falls in the last cycle in LOCKED.
    * - ``0x0015``
      - ``LANE_DESKEW``
      - RO
@@ -656,14 +687,52 @@ the same map.
 Counters
 --------
 
-Every counter saturates at its maximum and never wraps. A clear and an increment in the same cycle
-leave the counter at 0. ``CONTROL.CLEAR_COUNTERS`` also clears the high-byte snapshots. While a
-fast RESET holds the frame path, the cleared counters, their snapshots and the sticky flags stay at
-0, and a refused write in that time leaves no flag. The upset counter advances by one in every cycle in which any voted state
-was corrected: a self-correcting register whose copies disagreed, or a weight segment rewritten
-while one of its copies disagreed, by the scrubber or by a write. A flip in a self-correcting
-register is therefore counted in the cycle after the flip, and a flip in a weight copy when its
-segment is next clocked.
+Every counter saturates at its maximum and never wraps. Each counter and sticky flag is updated
+by an event in a fixed cycle, its event cycle *E*:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Counter and flag
+     - Event
+     - Event cycle *E*
+   * - ``LANE_ERRORS`` of lane *l*, ``STICKY`` bit 1
+     - A frame in which lane *l* was enabled at phase 0 and is not good
+     - *P* + 8, where *P* is the frame's phase 0 (in steady RUN, the next frame's phase 0)
+   * - ``LANE_LOSSES`` of lane *l*, ``STICKY`` bit 2
+     - Lane *l* returns to HUNT while its enable bit is 1 in cycle *E*
+     - The last cycle in LOCKED, in which the fourth consecutive bad header, or word 7 of the fourth
+       consecutive bad frame, is in the aligned register
+   * - ``FCMD_ERRORS``, ``STICKY`` bit 3
+     - An invalid word while locked, its last bit at ``fcmd_i`` in cycle *c*
+     - *c* + 3
+   * - ``STICKY`` bit 4
+     - A re-phase
+     - The cycle of the marker that re-phases (the new phase 0)
+   * - ``STICKY`` bit 0
+     - A refused bank write
+     - The write's commit cycle
+   * - ``UPSETS``
+     - Voted state corrected: a self-correcting register whose copies disagree, or a weight segment
+       clocked by the scrubber or by a write while one of its copies disagrees
+     - The cycle that ends with the correcting edge
+
+The update happens at the edge that ends cycle *E*. A byte fetched in cycle *E* returns the old
+value and one fetched in *E* + 1 the new value. A low-byte read snapshots the high byte of the same
+value it returns, so the two bytes always belong together. ``UPSETS`` advances by one per cycle,
+however many registers and segments are corrected in it. A flip in a self-correcting register is
+corrected at the first edge after it, and a flip in a weight copy when its segment is next clocked.
+
+A frame dropped by a RESYNC or a re-phase in cycles *P* + 1 to *P* + 8, or by an illegal sequencer
+state in cycles *P* + 1 to *P* + 7, makes no lane-error event. A clear or a write-1-to-clear
+committed in cycle *W* meets the events of cycle *W* as described under Meeting requests.
+``CONTROL.CLEAR_COUNTERS`` also clears the high-byte snapshots.
+
+A fast RESET whose word ends in cycle *c* clears the lane and fast-command counters, their
+snapshots and the sticky flags. The counters and ``STICKY`` read 0 from cycle *c* + 4 and the
+snapshots from cycle *c* + 5. Events in cycles *c* + 4 to *c* + 19 are lost (a refused write
+included), so the first update that can show is in cycle *c* + 21. ``UPSETS`` is kept.
 
 Meeting requests
 ================
@@ -682,9 +751,9 @@ Meeting requests
      - Both take effect. The item gets the written value, the rest of the segment the voted value.
    * - Item write to a segment with a flipped copy
      - The write takes effect and the upset counter advances.
-   * - Counter clear and increment
-     - The counter is 0.
-   * - Sticky set and write-1-to-clear
+   * - Counter clear committed in cycle *W* and an event of that counter in cycle *W*
+     - The counter is 0 from cycle *W* + 1.
+   * - Write-1-to-clear committed in cycle *W* and an event of that flag in cycle *W*
      - The flag stays set.
    * - Swap request while a swap is pending
      - One swap. A request in the cycle of the swap itself is a new request.
