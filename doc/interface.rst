@@ -730,8 +730,8 @@ committed in cycle *W* meets the events of cycle *W* as described under Meeting 
 ``CONTROL.CLEAR_COUNTERS`` also clears the high-byte snapshots.
 
 A fast RESET whose word ends in cycle *c* clears the lane and fast-command counters, their
-snapshots and the sticky flags. The counters and ``STICKY`` read 0 from cycle *c* + 4 and the
-snapshots from cycle *c* + 5. Events in cycles *c* + 4 to *c* + 19 are lost (a refused write
+snapshots and the sticky flags. The counters, their snapshots and ``STICKY`` read 0 from cycle
+*c* + 4. Events in cycles *c* + 4 to *c* + 19 are lost (a refused write
 included), so the first update that can show is in cycle *c* + 21. ``UPSETS`` is kept.
 
 Meeting requests
