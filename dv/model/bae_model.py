@@ -32,6 +32,7 @@ FCMD_FRAME_ZERO = 0xEC
 FCMD_LOCK_WORDS = 4
 FCMD_UNLOCK_WORDS = 8
 FCMD_EFFECT_DELAY = 4
+FCMD_ERROR_DELAY = 3
 FAST_RESET_CYCLES = 16
 
 # Reset synchronizer: state holds its reset value up to this many cycles
@@ -256,6 +257,21 @@ EVENT_FIELDS = {
 }
 
 
+# Things a case expects in a given cycle, checked against the model's own
+# record so that a case cannot drift off the cycle it means to test
+EXPECT_FIELDS = {
+    "fetch": 1,
+    "commit": 1,
+    "phase0": 0,
+    "lock": 1,
+    "lane_error": 1,
+    "lane_loss": 1,
+    "fcmd_invalid": 0,
+    "rephase": 0,
+    "upset": 0,
+}
+
+
 class Scenario:
     def __init__(self, path):
         self.build = None
@@ -267,6 +283,7 @@ class Scenario:
         self.illegal_states = set()
         self.delay_changes = {}
         self.events = []
+        self.expectations = []
         self.read(path)
 
     def read(self, path):
@@ -324,6 +341,12 @@ class Scenario:
             self.expect(words, 5)
             for text in words[1:]:
                 number(text)
+        elif kind == "expect":
+            if len(words) < 3 or words[2] not in EXPECT_FIELDS:
+                raise ModelError(f"unknown expectation {' '.join(words[2:3])}")
+            if len(words) != 3 + EXPECT_FIELDS[words[2]]:
+                raise ModelError(f"expect {words[2]} takes {EXPECT_FIELDS[words[2]]} fields")
+            self.expectations.append((number(words[1]), words[2], tuple(number(text) for text in words[3:])))
         elif kind == "event":
             if len(words) < 3 or words[2] not in EVENT_FIELDS:
                 raise ModelError(f"unknown event {' '.join(words[2:3])}")
@@ -828,6 +851,7 @@ class Block:
             for lane in range(self.build.lanes):
                 self.lane_data[lane].add(tuple(frame[CHANNELS_PER_LANE * lane:CHANNELS_PER_LANE * (lane + 1)]))
         self.self_check_failures = []
+        self.seen = set()
         self.reset_configuration()
         self.reset_core()
 
@@ -866,6 +890,7 @@ class Block:
         self.misses = 0
         self.deskew = [0] * self.build.lanes
         self.off = [0] * self.build.lanes
+        self.next_lock = 0
         self.frame_zero_pending = False
         self.last_counter = 0
         self.frames = []
@@ -882,6 +907,7 @@ class Block:
 
     def raise_event(self, cycle, kind, index=None):
         self.events.setdefault(cycle, []).append((kind, index))
+        self.seen.add((cycle, kind, () if index is None else (index,)))
 
     # Register file
 
@@ -907,7 +933,7 @@ class Block:
         elif address == REG_LANE_ENABLE:
             value = self.lane_enable
         elif address == REG_LANE_LOCK:
-            value = sum(int(lane.locked) << index for index, lane in enumerate(self.lanes))
+            value = self.next_lock
         elif address == REG_LANE_DESKEW:
             value = sum(bit << index for index, bit in enumerate(self.deskew))
         elif REG_LANE_BASE <= address < REG_LANE_BASE + REG_LANE_STRIDE * build.lanes:
@@ -932,6 +958,7 @@ class Block:
                     item = address - base
                     value = build.item_readback(item, self.store.read(bank, item))
         self.note(cycle, f"i2c read {address:#06x} = {value:#04x}")
+        self.seen.add((cycle, "fetch", (address,)))
         return value
 
     def bank_in_use(self, bank):
@@ -944,6 +971,7 @@ class Block:
         build = self.build
         requests = self.requests
         self.note(cycle, f"i2c write {address:#06x} = {value:#04x} at phase {self.phase}")
+        self.seen.add((cycle, "commit", (address,)))
         if address == REG_CONTROL:
             requests.control |= value
         elif address == REG_STICKY:
@@ -1036,6 +1064,19 @@ class Block:
         if cycle in self.scenario.illegal_states:
             self.illegal_state(cycle)
 
+        # Lanes. They go before the register accesses because LANE_LOCK
+        # reports the lock state of the next cycle.
+        core_held = following in self.core_hold
+        if not core_held:
+            for index, lane in enumerate(self.lanes):
+                event = lane.advance(line.lane_words[index])
+                if event:
+                    self.note(cycle, f"lane {index} {event} at offset {lane.offset}")
+                    self.seen.add((cycle, event, (index,)))
+                if event == "loss" and (self.lane_enable >> index) & 1:
+                    self.raise_event(cycle, "lane_loss", index)
+        self.next_lock = 0 if core_held else sum(int(lane.locked) << index for index, lane in enumerate(self.lanes))
+
         # I2C target and register accesses
         self.i2c.advance(cycle, line.scl, line.sda, line.address)
 
@@ -1062,17 +1103,7 @@ class Block:
         elif decoded == "FRAME_ZERO":
             self.frame_zeros.add(cycle + FCMD_EFFECT_DELAY)
         elif decoded in ("invalid", "invalid_unlock"):
-            self.raise_event(cycle + FCMD_EFFECT_DELAY, "fcmd_invalid")
-
-        # Lanes
-        core_held = following in self.core_hold
-        if not core_held:
-            for index, lane in enumerate(self.lanes):
-                event = lane.advance(line.lane_words[index])
-                if event:
-                    self.note(cycle, f"lane {index} {event} at offset {lane.offset}")
-                if event == "loss" and (self.lane_enable >> index) & 1:
-                    self.raise_event(cycle, "lane_loss", index)
+            self.raise_event(cycle + FCMD_ERROR_DELAY, "fcmd_invalid")
 
         # Next cycle; the marker of the next cycle still sees this cycle's lane enables
         self.marker_enable = self.lane_enable
@@ -1185,6 +1216,7 @@ class Block:
             counter = 0 if zero else (self.last_counter + 1) & 0xFFFF
             self.last_counter = counter
             frame = Frame(self.build, cycle, self.active_bank, counter, self.lane_enable, self.deskew)
+            self.seen.add((cycle, "phase0", ()))
             self.frames.append(frame)
 
     # Capture and frame assembly
@@ -1282,6 +1314,10 @@ def check(scenario, trace, log=None, expected_path=None):
             fields[-4:] = [f"{expected[0]:0{width}x}"] + [f"{value:x}" for value in expected[1:]]
             expected_lines.append(" ".join(fields))
         block.advance(line)
+    for cycle, kind, fields in scenario.expectations:
+        if (cycle, kind, fields) not in block.seen:
+            block.self_check_failures.append(
+                f"cycle {cycle}: expected {' '.join([kind] + [hex(value) for value in fields])}, which did not happen")
     if expected_path:
         with open(expected_path, "w") as file:
             file.write("\n".join(expected_lines) + "\n")

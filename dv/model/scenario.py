@@ -100,6 +100,7 @@ class Case:
         self.reserved = None
         self.items = {}
         self.events = []
+        self.expectations = []
         self.fcmd_phase = 0
         self.i2c_timing = FAST_PLUS_TIMING
         self.cycles = None
@@ -217,6 +218,43 @@ class Case:
         """Rough length of a transfer of count bytes, with START and STOP."""
         low, high = self.i2c_timing[:2]
         return (9 * count + 4) * (low + high)
+
+    # Lane stream as the deserializer cuts it, for cases without delay changes
+
+    def raw_word(self, lane, cycle):
+        """Raw word at lane's port in cycle; the stream is zero outside the frame list."""
+        if cycle < FIRST_WORD_CYCLE:
+            return 0
+        first_bit = (cycle - FIRST_WORD_CYCLE) * 32 - self.delays[lane]
+        index, shift = divmod(first_bit, 32)
+        pair = (self.stream_word(lane, index) << 32) | self.stream_word(lane, index + 1)
+        return (pair >> (32 - shift)) & bae_model.WORD_MASK
+
+    def stream_word(self, lane, index):
+        if not 0 <= index < len(self.frames) * bae_model.WORDS_PER_FRAME:
+            return 0
+        frame, word = divmod(index, bae_model.WORDS_PER_FRAME)
+        header = bae_model.START_HEADER if word == 0 else bae_model.NEXT_HEADER
+        reserved = self.reserved[word] if self.reserved is not None else 0
+        channel = bae_model.CHANNELS_PER_LANE * lane + 2 * word
+        samples = self.frames[frame]
+        return (header << 28) | (reserved << 24) | (int(samples[channel + 1]) << 12) | int(samples[channel])
+
+    def lane_events(self, lane, first, last):
+        """Lock and loss cycles of a lane that accepts its first word in cycle first."""
+        if any(kind == "lane_delay" for _, kind, _ in self.events):
+            raise CaseError("lane_events does not follow delay changes")
+        receiver = bae_model.Lane()
+        events = []
+        for cycle in range(first, last):
+            event = receiver.advance(self.raw_word(lane, cycle))
+            if event:
+                events.append((cycle, event))
+        return events
+
+    def expect(self, cycle, kind, *fields):
+        """Something the model must see in cycle, so that a case stays on the cycle it tests."""
+        self.expectations.append((int(cycle), kind, [str(field) for field in fields]))
 
     # Events
 
@@ -411,6 +449,8 @@ class Case:
             lines.append("frame " + " ".join(f"{int(value):03x}" for value in frame))
         for cycle, kind, fields in sorted(self.events, key=lambda entry: entry[0]):
             lines.append(" ".join(["event", str(cycle), kind] + fields))
+        for cycle, kind, fields in sorted(self.expectations, key=lambda entry: entry[0]):
+            lines.append(" ".join(["expect", str(cycle), kind] + fields))
         return "\n".join(lines) + "\n"
 
 

@@ -314,6 +314,54 @@ class BlockTest(unittest.TestCase):
         self.assertEqual(block.read(model.REG_LANE_BASE + 1, 2), 0)
         self.assertEqual(block.read(model.REG_UPSETS + 1, 2), 0x05)
 
+    def test_invalid_command_word_shows_from_c_plus_4(self):
+        block = self.block()
+        end = self.run_commands(block, [model.FCMD_IDLE] * 5 + [0x00])
+        last_bit = end - 1
+        self.run_idle(block, last_bit + 3)
+        self.assertEqual((block.read(model.REG_FCMD_ERRORS, block.cycle), block.sticky), (0, 0))
+        self.run_idle(block, last_bit + 4)
+        self.assertEqual(block.read(model.REG_FCMD_ERRORS, block.cycle), 1)
+        self.assertEqual(block.sticky, model.STICKY_FCMD_INVALID)
+
+    def test_fast_reset_clears_the_snapshot_from_c_plus_4(self):
+        block = self.block()
+        end = self.run_commands(block, [model.FCMD_IDLE] * 5)
+        block.fcmd_errors = 0x1234
+        block.read(model.REG_FCMD_ERRORS, block.cycle)
+        self.run_idle(block, end + 1)
+        end = self.run_commands_from(block, [model.FCMD_RESET])
+        last_bit = end - 1
+        self.run_idle(block, last_bit + 3)
+        self.assertEqual(block.read(model.REG_FCMD_ERRORS + 1, block.cycle), 0x12)
+        self.run_idle(block, last_bit + 4)
+        self.assertEqual(block.read(model.REG_FCMD_ERRORS + 1, block.cycle), 0)
+        self.assertEqual(block.read(model.REG_FCMD_ERRORS, block.cycle), 0)
+
+    def run_commands_from(self, block, codes):
+        """Plays command words from the next word boundary; returns the cycle after the last."""
+        self.run_idle(block, block.cycle + (2 - block.cycle) % 8)
+        for bit in [bit for code in codes for bit in model.number_bits(code, 8)]:
+            block.advance(self.line(block.cycle, bit))
+        return block.cycle
+
+    def test_lane_lock_reports_the_next_cycle(self):
+        block = self.block()
+        block.apply_reset(-1)
+        raw = LaneTest.raw_words(LaneTest.stream(0x3C5, 6), 0) + [0] * 12
+        reported = {}
+        for word in [0] * 3 + raw:
+            cycle = block.cycle
+            entry = self.line(cycle, 1)
+            entry.lane_words = [word]
+            block.advance(entry)
+            reported[cycle] = block.next_lock
+        lock = [cycle for cycle, kind, _ in block.seen if kind == "lock"]
+        loss = [cycle for cycle, kind, _ in block.seen if kind == "loss"]
+        self.assertEqual((len(lock), len(loss)), (1, 1))
+        self.assertEqual((reported[lock[0] - 1], reported[lock[0]]), (0, 1))
+        self.assertEqual((reported[loss[0] - 1], reported[loss[0]]), (1, 0))
+
 
 if __name__ == "__main__":
     unittest.main()

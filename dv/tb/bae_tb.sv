@@ -289,6 +289,9 @@ module bae_tb
           add_event(number(words[1]), text);
         end
 
+        // Checked by the model only
+        "expect": ;
+
         default: $fatal(1, "scenario: unknown item %s", words[0]);
       endcase
     end
