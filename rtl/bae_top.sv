@@ -162,8 +162,10 @@ module bae_top
   always_comb begin
     status             = '0;
     status.lane_locked = '0;
+    // A lane reports its lock state of the next cycle, and a fast RESET
+    // holds every lane in HUNT from the cycle after its pulse.
     for (int l = 0; l < LANES; l++) begin
-      status.lane_locked[l] = lane_status[l].locked;
+      status.lane_locked[l] = lane_status[l].locked && !fcmd.reset;
     end
     status.lane_deskew = deskew;
     status.seq_run = seq.run;
