@@ -29,6 +29,7 @@ module bae_fcmd_decoder
   // entry and two on release.
   localparam int unsigned RESET_HOLD_CYCLES = FAST_RESET_CYCLES - 1;
   localparam int unsigned RESET_COUNT_W = $clog2(RESET_HOLD_CYCLES + 1);
+  localparam int unsigned COMMAND_BITS = 5;
 
   // Line sampling
   logic sample_q;
@@ -68,8 +69,6 @@ module bae_fcmd_decoder
   logic [WORD_COUNT_W-1:0] word_count_d;
   logic [WORD_COUNT_W-1:0] word_count_q;
   logic position_mismatch;
-  logic locked_mismatch;
-  logic word_count_mismatch;
 
   logic word_end;
   logic word_idle;
@@ -129,26 +128,6 @@ module bae_fcmd_decoder
       .mismatch_o(position_mismatch)
   );
 
-  bae_tmr_reg #(
-      .WIDTH(1)
-  ) u_locked (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (locked_d),
-      .q_o       (locked_q),
-      .mismatch_o(locked_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(WORD_COUNT_W)
-  ) u_word_count (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (word_count_d),
-      .q_o       (word_count_q),
-      .mismatch_o(word_count_mismatch)
-  );
-
   // Effects
   logic [RESET_COUNT_W-1:0] reset_count_d;
   logic [RESET_COUNT_W-1:0] reset_count_q;
@@ -157,10 +136,9 @@ module bae_fcmd_decoder
   logic resync_q;
   logic frame_zero_q;
   logic invalid_q;
-  logic reset_count_mismatch;
-  logic pending_mismatch;
-  logic effect_mismatch;
-  logic invalid_mismatch;
+  logic [COMMAND_BITS-1:0] command_d;
+  logic hold_mismatch;
+  logic command_mismatch;
 
   always_comb begin
     reset_count_d = reset_count_q;
@@ -171,44 +149,36 @@ module bae_fcmd_decoder
     end
   end
 
+  // Lock state, word count and reset count hold while locked to a quiet
+  // line, and so do the command strobes, so both groups are clocked on change
   bae_tmr_reg #(
-      .WIDTH(RESET_COUNT_W)
-  ) u_reset_count (
+      .WIDTH          (1 + WORD_COUNT_W + RESET_COUNT_W),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_hold (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (reset_count_d),
-      .q_o       (reset_count_q),
-      .mismatch_o(reset_count_mismatch)
+      .d_i       ({locked_d, word_count_d, reset_count_d}),
+      .q_o       ({locked_q, word_count_q, reset_count_q}),
+      .mismatch_o(hold_mismatch)
   );
 
-  bae_tmr_reg #(
-      .WIDTH(2)
-  ) u_pending (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       ({word_command.resync, word_command.frame_zero}),
-      .q_o       ({pending_resync_q, pending_frame_zero_q}),
-      .mismatch_o(pending_mismatch)
-  );
+  assign command_d = {
+    word_command.resync,
+    word_command.frame_zero,
+    pending_resync_q,
+    pending_frame_zero_q,
+    word_invalid
+  };
 
   bae_tmr_reg #(
-      .WIDTH(2)
-  ) u_effect (
+      .WIDTH          (COMMAND_BITS),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_command (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       ({pending_resync_q, pending_frame_zero_q}),
-      .q_o       ({resync_q, frame_zero_q}),
-      .mismatch_o(effect_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(1)
-  ) u_invalid (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (word_invalid),
-      .q_o       (invalid_q),
-      .mismatch_o(invalid_mismatch)
+      .d_i       (command_d),
+      .q_o       ({pending_resync_q, pending_frame_zero_q, resync_q, frame_zero_q, invalid_q}),
+      .mismatch_o(command_mismatch)
   );
 
   // Outputs
@@ -225,9 +195,8 @@ module bae_fcmd_decoder
 
   assign locked_o = locked_q;
   assign invalid_o = invalid_q;
-  assign upset_o = sample_mismatch | shift_mismatch | position_mismatch | locked_mismatch
-                 | word_count_mismatch | reset_count_mismatch | pending_mismatch
-                 | effect_mismatch | invalid_mismatch;
+  assign upset_o = sample_mismatch | shift_mismatch | position_mismatch | hold_mismatch
+                 | command_mismatch;
 
   // Assertions
   `BAE_ASSERT_INIT(a_count_width, FCMD_LOCK_WORDS <= FCMD_UNLOCK_WORDS)

@@ -303,7 +303,8 @@ module bae_framer
   );
 
   bae_tmr_reg #(
-      .WIDTH(COUNTER_W)
+      .WIDTH          (COUNTER_W),
+      .CLOCK_ON_CHANGE(1'b1)
   ) u_counter (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

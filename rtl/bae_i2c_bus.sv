@@ -122,8 +122,9 @@ module bae_i2c_bus
   end
 
   bae_tmr_reg #(
-      .WIDTH      ($bits(line_state_t)),
-      .RESET_VALUE(LINE_RESET)
+      .WIDTH          ($bits(line_state_t)),
+      .RESET_VALUE    (LINE_RESET),
+      .CLOCK_ON_CHANGE(1'b1)
   ) u_line_state (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -250,8 +251,9 @@ module bae_i2c_bus
   end
 
   bae_tmr_reg #(
-      .WIDTH      ($bits(byte_state_t)),
-      .RESET_VALUE(BYTE_RESET)
+      .WIDTH          ($bits(byte_state_t)),
+      .RESET_VALUE    (BYTE_RESET),
+      .CLOCK_ON_CHANGE(1'b1)
   ) u_byte_state (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

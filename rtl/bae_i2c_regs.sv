@@ -182,8 +182,9 @@ module bae_i2c_regs
   logic regs_mismatch;
 
   bae_tmr_reg #(
-      .WIDTH      ($bits(regs_t)),
-      .RESET_VALUE(REGS_RESET)
+      .WIDTH          ($bits(regs_t)),
+      .RESET_VALUE    (REGS_RESET),
+      .CLOCK_ON_CHANGE(1'b1)
   ) u_regs (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

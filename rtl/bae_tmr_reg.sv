@@ -1,10 +1,14 @@
 // Triplicated, self-correcting register. Every copy loads d_i each cycle,
 // and the owner builds d_i from the voted q_o, so a flipped copy is
 // overwritten at the next edge. mismatch_o flags the cycle in which a copy
-// disagrees, which is the cycle its correction is clocked in.
+// disagrees, which is the cycle its correction is clocked in. With
+// CLOCK_ON_CHANGE set, each copy sits behind its own clock gate that opens
+// only when that copy differs from d_i, which saves clock power in registers
+// that hold for long stretches.
 module bae_tmr_reg #(
     parameter int unsigned WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit CLOCK_ON_CHANGE = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -17,8 +21,9 @@ module bae_tmr_reg #(
 
   for (genvar c = 0; c < 3; c++) begin : g_copy
     bae_tmr_copy #(
-        .WIDTH      (WIDTH),
-        .RESET_VALUE(RESET_VALUE)
+        .WIDTH          (WIDTH),
+        .RESET_VALUE    (RESET_VALUE),
+        .CLOCK_ON_CHANGE(CLOCK_ON_CHANGE)
     ) u_copy (
         .clk_i (clk_i),
         .rst_ni(rst_ni),

@@ -5,6 +5,7 @@ FCMD_SOURCES := \
 	rtl/bae_pkg.sv \
 	rtl/bae_tmr_copy.sv \
 	rtl/bae_tmr_reg.sv \
+	rtl/bae_clock_gate.sv \
 	rtl/bae_vote_cell.sv \
 	rtl/bae_reset_sync.sv \
 	rtl/bae_fcmd_decoder.sv \

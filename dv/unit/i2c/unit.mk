@@ -1,7 +1,7 @@
 # I2C target unit test, run from the repository root in both builds
 
 I2C_SOURCES := dv/unit/i2c/bae_i2c_target_tb.vlt rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv \
-	rtl/bae_sync.sv rtl/bae_i2c_bus.sv rtl/bae_i2c_regs.sv rtl/bae_i2c_target.sv \
+	rtl/bae_clock_gate.sv rtl/bae_sync.sv rtl/bae_i2c_bus.sv rtl/bae_i2c_regs.sv rtl/bae_i2c_target.sv \
 	dv/tb/bae_i2c_master.sv dv/tb/bae_i2c_cover.sv dv/unit/i2c/bae_i2c_target_tb.sv \
 	dv/unit/i2c/header_check.c
 I2C_FLAGS = --binary --assert --timescale 1ps/1ps \
