@@ -93,6 +93,20 @@ module bae_fcmd_tb;
   endfunction
 
   // Code set
+  // The clocked-on-change copies take their reset value only from the falling
+  // edge of the reset, so every copy is checked right after the first one
+  task automatic check_reset_values();
+    check(u_fcmd_decoder.u_hold.g_copy[0].u_copy.q_q === '0 &&
+          u_fcmd_decoder.u_hold.g_copy[1].u_copy.q_q === '0 &&
+          u_fcmd_decoder.u_hold.g_copy[2].u_copy.q_q === '0 &&
+          u_fcmd_decoder.u_command.g_copy[0].u_copy.q_q === '0 &&
+          u_fcmd_decoder.u_command.g_copy[1].u_copy.q_q === '0 &&
+          u_fcmd_decoder.u_command.g_copy[2].u_copy.q_q === '0,
+          "held registers not 0 after reset");
+    check(upset === 1'b0 && locked === 1'b0 && fcmd === '0 && invalid === 1'b0,
+          "outputs not at their reset values after reset");
+  endtask
+
   task automatic check_codes();
     logic [2*WORD_BITS-1:0] pair;
     logic [WORD_BITS-1:0] window;
@@ -373,6 +387,7 @@ module bae_fcmd_tb;
     wait_cycles(4);
     rst_n = 1'b1;
     idle_from = cycle + RESET_RELEASE_LAG;
+    check_reset_values();
     lock_up("lock after reset");
 
     run_commands();

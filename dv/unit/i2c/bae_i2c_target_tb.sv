@@ -626,6 +626,33 @@ module bae_i2c_target_tb;
   endtask
 
   // Cases
+  // The clocked-on-change copies take their reset value only from the falling
+  // edge of rst_ni, so every register is read right after the first reset.
+  task automatic case_reset_values();
+    logic [7:0] data[$];
+    if (u_dut.u_regs.u_regs.g_copy[0].u_copy.q_q !== u_dut.u_regs.regs_q ||
+        u_dut.u_regs.u_regs.g_copy[1].u_copy.q_q !== u_dut.u_regs.regs_q ||
+        u_dut.u_regs.u_regs.g_copy[2].u_copy.q_q !== u_dut.u_regs.regs_q ||
+        u_dut.u_bus.u_line_state.g_copy[0].u_copy.q_q !== u_dut.u_bus.line_q ||
+        u_dut.u_bus.u_line_state.g_copy[1].u_copy.q_q !== u_dut.u_bus.line_q ||
+        u_dut.u_bus.u_line_state.g_copy[2].u_copy.q_q !== u_dut.u_bus.line_q ||
+        u_dut.u_bus.u_byte_state.g_copy[0].u_copy.q_q !== u_dut.u_bus.state_q ||
+        u_dut.u_bus.u_byte_state.g_copy[1].u_copy.q_q !== u_dut.u_bus.state_q ||
+        u_dut.u_bus.u_byte_state.g_copy[2].u_copy.q_q !== u_dut.u_bus.state_q) begin
+      fail("copies differ from the vote after reset");
+    end
+    if (upset_cycles != 0) fail($sformatf("%0d upset cycles out of reset", upset_cycles));
+
+    read_bytes(16'h0000, REGISTER_BLOCK, data);
+    if (data[REG_UPSETS] !== 8'h00 || data[REG_UPSETS+1] !== 8'h00) begin
+      fail($sformatf("UPSETS %h%h after reset", data[REG_UPSETS+1], data[REG_UPSETS]));
+    end
+    if (data[REG_LANE_ENABLE] !== 8'((1 << LANES) - 1)) begin
+      fail($sformatf("LANE_ENABLE %h after reset", data[REG_LANE_ENABLE]));
+    end
+    check_conditions("reset values");
+  endtask
+
   task automatic case_reset_quiet();
     logic [7:0] data[$];
     logic       acks[$];
@@ -1099,6 +1126,7 @@ module bae_i2c_target_tb;
 
     case_header();
     apply_reset();
+    case_reset_values();
     case_reset_quiet();
     case_all_registers();
     case_every_register();
