@@ -10,6 +10,12 @@ FORMAL_PROOFS := \
   tmr_reg.copy0 \
   tmr_reg.copy1 \
   tmr_reg.copy2 \
+  tmr_reg.gated_copy0 \
+  tmr_reg.gated_copy1 \
+  tmr_reg.gated_copy2 \
+  tmr_reg.gate0 \
+  tmr_reg.gate1 \
+  tmr_reg.gate2 \
   sequencer_voter.small_copy0 \
   sequencer_voter.small_copy1 \
   sequencer_voter.small_copy2 \
