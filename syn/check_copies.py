@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks that every copy of a triplicated register survived synthesis."""
+"""Checks that every copy of a triplicated register survived synthesis, with its own clock gate where it has one."""
 
 import argparse
 import json
@@ -14,6 +14,10 @@ COPY_MODULE = re.compile(r"^\\(bae_tmr_copy|bae_weight_copy)\$")
 COPY_INDEX = re.compile(r"\.g_copy\[\d+\]")
 RTL_FLOP = re.compile(r"^\$_.*DFF")
 CELL_FLOP = re.compile(r"^sg13g2_s?df")
+RTL_GATE = re.compile(r"^\\?bae_clock_gate\$")
+CELL_GATE = "sg13g2_lgcp_1"
+INSTANCE = re.compile(r"^\s*(sg13g2_\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.M | re.S)
+PIN = re.compile(r"\.(\w+)\(\s*(.*?)\s*\)\s*(?:,|$)", re.S)
 
 
 def module_stats(commands):
@@ -26,12 +30,28 @@ def module_stats(commands):
             return json.load(file)["modules"]
 
 
-def copy_flops(modules, flop):
+def copy_cells(modules, kind):
     counts = {}
     for name, stat in modules.items():
         if COPY_MODULE.match(name):
-            counts[name] = sum(n for cell, n in stat["num_cells_by_type"].items() if flop.match(cell))
+            counts[name] = sum(n for cell, n in stat["num_cells_by_type"].items() if kind.match(cell))
     return counts
+
+
+def copy_clocks(text, name):
+    """Clock pin nets of the gates and of the flops of one copy in the netlist."""
+    escaped = re.escape(name[1:])
+    found = re.search(rf"^module \\{escaped} .*?^endmodule", text, re.M | re.S)
+    gates, flops = [], []
+    if not found:
+        return gates, flops
+    for cell, _, body in INSTANCE.findall(found.group(0)):
+        pins = dict(PIN.findall(body))
+        if cell == CELL_GATE:
+            gates.append((pins.get("CLK"), pins.get("GCLK")))
+        elif CELL_FLOP.match(cell):
+            flops.append(pins.get("CLK"))
+    return gates, flops
 
 
 def main():
@@ -43,20 +63,19 @@ def main():
     args = parser.parse_args()
 
     # The flow's elaboration of the RTL, with only constant bits removed
-    rtl = copy_flops(
-        module_stats([
-            f"read_rtlil {args.rtlil}",
-            "hierarchy -top bae_top",
-            "proc",
-            "opt_expr A:keep_hierarchy",
-            "opt_dff A:keep_hierarchy",
-            "opt_clean A:keep_hierarchy",
-            "techmap A:keep_hierarchy",
-        ]),
-        RTL_FLOP,
-    )
+    rtl_stats = module_stats([
+        f"read_rtlil {args.rtlil}",
+        "hierarchy -top bae_top",
+        "proc",
+        "opt_expr A:keep_hierarchy",
+        "opt_dff A:keep_hierarchy",
+        "opt_clean A:keep_hierarchy",
+        "techmap A:keep_hierarchy",
+    ])
+    rtl = copy_cells(rtl_stats, RTL_FLOP)
+    rtl_gates = copy_cells(rtl_stats, RTL_GATE)
 
-    netlist = copy_flops(
+    netlist = copy_cells(
         module_stats([
             f"read_liberty -lib {args.liberty}",
             f"read_verilog {args.netlist}",
@@ -64,6 +83,8 @@ def main():
         ]),
         CELL_FLOP,
     )
+    with open(args.netlist, encoding="utf-8") as file:
+        text = file.read()
 
     # Compare copy by copy
     failures = []
@@ -79,10 +100,34 @@ def main():
     for group, copies in sorted(groups.items()):
         if len(copies) != 3:
             failures.append(f"{group[1:]}: {len(copies)} copies in the RTL")
+        gated = [rtl_gates[name] for name in copies]
+        if any(gated) and gated != [1] * len(copies):
+            failures.append(f"{group[1:]}: clock gates per copy {gated} in the RTL")
+
+    # A gated copy must keep exactly one gate of its own, fed by the core clock
+    # and clocking every flop of the copy. A gate shared by the three copies
+    # would pass the flop counts and the netlist upset test, yet one missed
+    # edge would then leave all three copies behind.
+    gated_copies = 0
+    netlist_gates = 0
+    for name in sorted(rtl):
+        gates, flops = copy_clocks(text, name)
+        netlist_gates += len(gates)
+        if rtl_gates[name] == 0:
+            if gates:
+                failures.append(f"{name[1:]}: {len(gates)} clock gates, none in the RTL")
+            continue
+        gated_copies += 1
+        if len(gates) != 1:
+            failures.append(f"{name[1:]}: {len(gates)} clock gates in the netlist, 1 in the RTL")
+            continue
+        clock, gated_clock = gates[0]
+        if clock != "clk_i":
+            failures.append(f"{name[1:]}: gate clocked by {clock}")
+        if not flops or any(flop != gated_clock for flop in flops):
+            failures.append(f"{name[1:]}: flops not all clocked by the copy's own gate")
 
     # The reset voters must stay the four fixed cells of the consensus form
-    with open(args.netlist, encoding="utf-8") as file:
-        text = file.read()
     for reset in ("u_cfg_reset", "u_core_reset"):
         kept = re.search(rf"^module \\bae_reset_sync\$bae_top\.{reset} .*?^endmodule", text, re.M | re.S)
         scope, prefix = (kept.group(0), "") if kept else (text, rf"{reset}\.")
@@ -93,7 +138,8 @@ def main():
     for failure in failures:
         print(f"copy check: {failure}")
     print(f"copy check, {args.build} build: {len(groups)} groups, {len(rtl)} copies, "
-          f"{sum(rtl.values())} flops in the RTL, {sum(netlist.get(n, 0) for n in rtl)} in the netlist")
+          f"{sum(rtl.values())} flops in the RTL, {sum(netlist.get(n, 0) for n in rtl)} in the netlist, "
+          f"{gated_copies} gated copies, {netlist_gates} gates in the netlist copies")
     if not rtl:
         print("copy check: no copies found in the RTL")
         return 1
