@@ -7,7 +7,9 @@ requirements and the plan. Each finding below is a case that failed on the plan,
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
 first review and the rows marked S from the second. The rows marked C come from a code review of the first landed RTL. The rows marked T come from the review of a
 later change, the stage control registers described in the Stage control document, which a reviewer
-who had no part in it checked against the specification before it was built. A row whose covering
+who had no part in it checked against the specification before it was built. The rows marked U come
+from the same kind of review of the held registers clocked on change, described in the Power
+document. A row whose covering
 test does not pass yet is also listed under known issues in the README.
 
 .. list-table::
@@ -158,3 +160,42 @@ test does not pass yet is also listed under known issues in the README.
      - The term is removed. Gated flops clear through their asynchronous reset, and every
        testbench gives the reset a falling edge.
      - Every unit and top-level test (reset rules of the testbenches)
+   * - U1
+     - Gates stay closed while their reset is asserted, and Verilator applies an asynchronous reset
+       only at its falling edge. A testbench whose reset starts low and never falls leaves a gated
+       copy that already equals ``d_i`` at its random value (``LANE_ENABLE`` 0 or ``UPSETS`` 1 out
+       of reset). Simulation only.
+     - minor
+     - No reset term in the enable (C3 kept). Every testbench that holds a gated register gives
+       the reset a falling edge after time zero and reads every register after the first reset.
+     - Unit tests ``unit-i2c`` (copies and all registers after reset, ``UPSETS`` 0), ``unit-fcmd``
+       and ``unit-tmr``; top-level case ``reset_values``
+   * - U2
+     - An upset gate latch while the clock is high gives one copy an extra edge mid-cycle, which
+       samples a ``d_i`` that may be changing. A missed edge at a write leaves one copy behind.
+     - minor
+     - None needed. The other two copies outvote it, the mismatch is counted, and the copy's own
+       enable corrects it at the next edge.
+     - Unit test ``unit-tmr`` (latch forced high mid-cycle while ``d_i`` changes, enable held low
+       over a write, flips in both clock phases)
+   * - U3
+     - A gate shared by the three copies (the OR of their enables) passes the netlist upset test
+       but is a single point of failure. One missed edge at a frame counter increment leaves all
+       three copies behind.
+     - major
+     - Gate and comparator sit inside each copy's kept hierarchy. The copy check requires exactly
+       one gate in each gated copy, fed by the core clock and clocking every flop of the copy.
+     - Copy check in ``make synth``
+   * - U4
+     - The voter proof of ``bae_tmr_reg`` covers only the plain form.
+     - major
+     - The proof also runs on the gated form, with one copy free or one copy's gate enable free in
+       every cycle, and proves that a gated copy equals a plain one and holds the previous
+       ``d_i`` from any state.
+     - Proofs ``tmr_reg.gated_copy0`` to ``2`` and ``tmr_reg.gate0`` to ``2`` in ``make formal``
+   * - U5
+     - The sequencer recovery proof would need the gate latches modelled if the sequencer were
+       gated.
+     - minor
+     - None needed. The sequencer is not clocked on change.
+     - Proof ``recovery`` (sequencer unchanged)

@@ -6,8 +6,8 @@ Most of the power of Baelo-AE goes into flops that are clocked in every cycle. W
 input most channels are zero, and the multipliers see isolated operands whenever their activation
 is zero. The MAC array therefore also skips the pipeline registers of a stage in the cycles in
 which that stage can only receive zeros, and the dense layer shares its weight select registers
-between latent rows wherever the load limit allows it. The triplicated control registers are
-still reloaded in every cycle, which is where most of the remaining power goes.
+between latent rows wherever the load limit allows it. Triplicated registers that hold for long
+stretches clock each copy only when its next value differs from what it holds.
 
 Zero skip in the MAC array
 ==========================
@@ -61,31 +61,92 @@ about a hundred loads that applies to every stage control. The small build has o
 rows (96 loads) where it had eight groups, which removes 336 flops. The large build keeps one group
 per row (72 loads).
 
+Held registers clocked on change
+================================
+
+A triplicated register that holds its value still clocks all three copies in every cycle.
+``bae_tmr_reg`` therefore has a parameter, ``CLOCK_ON_CHANGE``, that puts each copy behind its own
+clock gate with the enable ``copy_q != d_i``, computed from that copy alone inside the copy's kept
+hierarchy. A copy is clocked exactly when its next value differs from what it holds, so after
+every edge it holds ``d_i`` of the cycle before, as a plain copy does. How this survives upsets in
+the copies, the gates and the comparators is described in the Upset protection document, section
+Clocked on change.
+
+A gate costs about as much clock power as one flop, and the comparator adds an XOR per bit, so the
+parameter is set only on wide registers that hold most of the time.
+
+.. list-table:: Registers clocked on change
+   :header-rows: 1
+   :widths: 22 40 12 26
+
+   * - Unit
+     - Register
+     - Bits (small, large)
+     - Changes with
+   * - I2C target
+     - Line state (glitch filters, SCL and SDA history)
+     - 23, 23
+     - Bus activity
+   * - I2C target
+     - Byte state (phase, bit count, shift register, ACK, pointer)
+     - 32, 32
+     - SCL edges, START and STOP
+   * - I2C target
+     - Register file (lane enables, sticky flags, counters and snapshots)
+     - 86, 152
+     - Writes, counted events, low-byte reads, clears
+   * - Output framer
+     - Frame counter
+     - 16, 16
+     - Every frame
+   * - Fast-command decoder
+     - Lock, word count and reset count
+     - 8, 8
+     - Hunting, invalid words, a RESET
+   * - Fast-command decoder
+     - Pending effects, effects and invalid flag
+     - 5, 5
+     - Commands and invalid words
+
+The decoder's lock, word count and reset count used to be three registers, and its strobes three
+more. Each set is now one group, so that every gate serves several flops. The sequencer, input
+capture and the stage controls are unchanged. The stage controls change in most cycles, and the
+sequencer keeps plain copies so that its recovery proof needs no model of the gate latches.
+
+The gated copies take their reset value from the asynchronous reset alone, because the gates stay
+closed while the reset is asserted. A simulation must therefore give the reset a falling edge after
+time zero, as every testbench here does.
+
+
 Results
 =======
 
 The figures below come from ``make power POWER_BUILDS=small`` on the small build, with activity
 from the Icarus run of the synthesized netlist over 1,000 frame slots of shower traffic, which the
-model checked bit for bit. *Before* is the same target on the RTL without zero skip and select
-groups. Clock is the dynamic power that remains when every data net is held still. The split of
-the earlier run into cell classes was summed from OpenSTA's power per instance with the same class
-rules.
+model checked bit for bit. Each column is the same target on the RTL of that step: *Before* without
+any of the changes above, *Skip* with zero skip and select groups, and *Held* with the held
+registers clocked on change as well. Clock is the dynamic power that remains when every data net
+is held still, and data is the rest, both for the last step. The split of the first run into cell
+classes was summed from OpenSTA's power per instance with the same class rules.
 
 .. list-table:: Power per unit, small build (mW)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 28 15 15 15 14 13
 
    * - Unit
      - Before
-     - After
-     - Clock after
-     - Data after
+     - Skip
+     - Held
+     - Clock
+     - Data
    * - MAC array
      - 8.058
+     - 5.823
      - 5.823
      - 2.014
      - 3.806
    * - Input capture
+     - 1.522
      - 1.522
      - 1.522
      - 1.126
@@ -93,14 +154,17 @@ rules.
    * - I2C target
      - 1.465
      - 1.465
-     - 1.464
+     - 0.025
+     - 0.023
      - 0.001
    * - Output framer
      - 0.973
      - 0.973
-     - 0.788
-     - 0.185
+     - 0.828
+     - 0.640
+     - 0.188
    * - Sequencer
+     - 0.458
      - 0.458
      - 0.458
      - 0.406
@@ -108,14 +172,17 @@ rules.
    * - Fast-command decoder
      - 0.394
      - 0.394
-     - 0.272
-     - 0.121
+     - 0.265
+     - 0.143
+     - 0.122
    * - Weight store
      - 0.331
      - 0.333
+     - 0.335
      - 0.251
-     - 0.074
+     - 0.076
    * - Reset synchronizers
+     - 0.050
      - 0.050
      - 0.050
      - 0.050
@@ -123,91 +190,60 @@ rules.
    * - Total
      - 13.250
      - 11.017
-     - 6.370
-     - 4.634
+     - 9.305
+     - 4.651
+     - 4.641
 
 .. list-table:: Power per cell class, small build (mW)
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 36 16 16 16 16
 
    * - Cell class
-     - Cells after
+     - Cells (held)
      - Before
-     - After
+     - Skip
+     - Held
    * - Flops of triplicated copies
      - 7,260
      - 5.076
      - 3.815
+     - 2.076
    * - Other flops
      - 1,422
      - 3.917
      - 3.080
+     - 3.080
    * - Logic
-     - 44,174
+     - 45,760
      - 2.321
      - 2.252
+     - 2.256
    * - Buffers
-     - 16,896
+     - 17,194
      - 1.503
      - 1.500
+     - 1.501
    * - Clock gates
-     - 206
+     - 224
      - 0.433
      - 0.370
+     - 0.393
 
-The small build draws 11.0 mW and still misses its target of 8 mW. ``make synth`` for the small
-build gives 69,958 cells and 8,682 flops, against 71,529 cells and 9,014 flops before. The large
+The small build draws 9.3 mW and still misses its target of 8 mW. Clocking the held registers on
+change took the I2C target from 1.465 to 0.025 mW, the framer's frame counter saved 0.145 mW and
+the fast-command decoder 0.129 mW. The 18 new gates and their comparators add about 1,900 cells,
+which draw 0.023 mW in the gates and little in the logic, because the comparators toggle only
+when a register changes. ``make synth-small`` gives 71,860 cells and 8,682 flops, against 69,958
+cells and 8,682 flops before this step and 71,529 cells and 9,014 flops before zero skip. The
+weight store was not changed, and its figure moved by 0.002 mW between synthesis runs. The large
 build was neither synthesized nor measured with these changes.
 
 Where the rest goes
 ===================
 
-Most of what remains is the clock power of triplicated registers that hold still. The I2C target
-alone has 427 flops, all of them triplicated and reloaded in every cycle, and they toggle only
-while the bus is active. The sequencer's frame records, the framer's frame counter, the lane lock
-state and most of the fast-command decoder behave the same way. Clocking those copies only when
-they change is a change to the protection scheme and is described below for review. It has not
-been built.
-
-Proposal: clock held triplicated registers on change
-====================================================
-
-Today every copy of a ``bae_tmr_reg`` loads ``d_i`` at every edge. We would give the register a
-parameter that puts each copy behind its own clock gate, inside the copy's kept hierarchy, with
-the enable ``copy_q != d_i`` computed from that copy alone. A copy is then clocked exactly when
-its next value differs from what it holds, so after every edge it holds ``d_i`` of the previous
-cycle, as it does now. The voter, the mismatch flag and the reset are unchanged, and the enable
-has no reset term. The weight store's segments already work this way, with a gate per copy that
-opens on a write or a mismatch.
-
-The parameter would be set only where a register holds for long stretches: the I2C target's
-line, byte and register state, the sequencer's records, deskews and bank state, the framer's
-frame counter, the lane lock state and the fast-command decoder's counters. The stage control
-groups change in most cycles and stay as they are. A gate costs about as much clock power as
-one flop, so registers narrower than a few bits are better grouped or left alone. From the power
-per instance of the run above, the flops of these registers draw about 2.3 mW of clock power in
-the small build, 1.46 mW of it in the I2C target, and we expect about 2 mW of that to go. The
-small build would then still be near 9 mW.
-
-The change must survive the following upsets:
-
-* A copy flips while its register holds. That copy now differs from ``d_i``, so its gate opens
-  and the next edge corrects it, one cycle after the flip as today. The voter masks it in the
-  meantime and the mismatch flag counts it.
-* A copy flips in the cycle the register is written. Every copy that differs from the new value
-  is clocked, and a copy that happens to hold it already needs no edge.
-* A gate latch or comparator of one copy is upset. An extra edge reloads a value the copy already
-  holds. A missed edge leaves that copy one value behind, where the voter masks it and the next
-  cycle corrects it, and the mismatch is counted as an upset.
-* A flip in the cycle that a fast RESET or ``rst_ni`` is released. The asynchronous reset clears
-  every copy whatever its gate does, and the first edge after the release behaves as above.
-* A flip while the copies hold for a long time. The comparator is combinational and sees the flip
-  at once, so the flip is still corrected at the next edge, well inside the 64 cycles that the
-  specification allows.
-
-The first two cases are what the unit and top-level upset tests inject today.
-The gate upset needs a new unit test of ``bae_tmr_reg`` that holds one copy's enable low for a
-cycle. The voter proof of ``bae_tmr_reg`` would be rerun on the gated form, with a property that
-each gated copy equals an ungated one whenever its gate logic is intact, and the netlist copy check
-would count one gate per copy. The netlist upset test flips the synthesized copies and would show a
-merged or shared gate as a lost correction.
+A third of what remains goes into the datapath flops (3.08 mW, 2.43 mW of it clock), which sit
+in the MAC array's pipeline, in input capture and in the framer's buffer and shift register. The
+copies of the sequencer, the stage controls and the lane state still reload in every cycle and draw
+most of the 1.84 mW of copy flop clock power that is left. The stage controls change in most
+cycles, so gating them would save little, and the sequencer would need its recovery proof to model
+the gate latches first.

@@ -4,8 +4,9 @@ Upset protection
 
 Every flop of Baelo-AE falls in one of three classes. Control and configuration flops are
 triplicated through ``bae_tmr_reg``: three copies in kept hierarchies, a majority voter and a
-mismatch flag, and every copy reloads the voted next state each cycle, so a flipped copy is
-overwritten at the next edge. The weight items are held in scrub segments of three
+mismatch flag. Every copy loads the voted next state at each edge, or holds it already, so a
+flipped copy is overwritten at the next edge. Registers that hold for long stretches are clocked
+on change (section Clocked on change below). The weight items are held in scrub segments of three
 ``bae_weight_copy`` instances each and repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
 that passes through the flop, and the specification says so.
 
@@ -13,8 +14,9 @@ The stage control registers are triplicated the same way but take no feedback fr
 output. They reload every cycle from the decode of the sequencer's view of the next cycle, which
 overwrites a flipped copy just as well. Their groups are listed in the Stage control document.
 
-The table below was made by reading each unit's RTL for its registers. ``make synth`` counts the
-triplicated copies in the netlist and fails if any group is short.
+The table below was made by reading each unit's RTL for its registers. Registers clocked on
+change are marked (g). ``make synth`` counts the triplicated copies and their clock gates in the
+netlist and fails if any group is short.
 
 .. list-table::
    :header-rows: 1
@@ -49,22 +51,24 @@ triplicated copies in the netlist and fails if any group is short.
      - Stage controls of both layers: weight-row and operand selects, issue valid, clock-gate
        enables, accumulator restart, latent load, requantization banks
      -
-     - All pipeline registers of both layers and the latents. A register that holds the
-       sequencer's current view for the assertions is built only with assertions on.
+     - All pipeline registers of both layers and the latents, and the live flag beside every
+       zero-skipped register group (conv issue gates and adder tree, dense adder tree and
+       accumulator gates). A register that holds the sequencer's current view for the assertions
+       is built only with assertions on.
    * - Output framer
-     - Buffer pointer, sending flag, word count, frame counter. Stage controls: lane-error flag
+     - Buffer pointer, sending flag, word count, frame counter (g). Stage controls: lane-error flag
        strobe, assembly slot, write, bank and frame-zero flag, send strobe, shift register load
        selects, and the gate enable of every buffer entry and of the shift register.
      -
      - Frame lane-error flag, frame buffer, output shift register
    * - I2C target
-     - Filtered line state, bit and byte state (state, shift register, bit count, pointer, ACK),
-       register file (lane enables, sticky flags, counters and snapshots)
+     - Filtered line state (g), bit and byte state (state, shift register, bit count, pointer,
+       ACK) (g), register file (lane enables, sticky flags, counters and snapshots) (g)
      -
      - The first two synchronizer flops, whose single upsets the glitch filter removes
    * - Fast-command decoder
-     - Sampling flop, shift register, bit position, lock, word count, reset count, pending
-       effects, invalid flag
+     - Sampling flop, shift register, bit position. Lock, word count and reset count as one
+       group (g). Pending effects, effects and invalid flag as one group (g).
      -
      -
 
@@ -89,6 +93,31 @@ applies an asynchronous reset only at its falling edge, and an idle segment gets
 simulation must give the store's reset a falling edge after time zero. The store's unit test and
 its formal simulation start with ``rst_ni`` high and drive it low, and the top-level testbench
 holds the configuration reset released until its power-up reset.
+
+Clocked on change
+=================
+
+A ``bae_tmr_reg`` with ``CLOCK_ON_CHANGE`` set puts each copy behind its own clock gate, inside the
+copy's kept hierarchy. The gate enable is ``q_q != d_i``, computed from that copy alone, so a copy
+is clocked exactly when its next value differs from what it holds. After every edge it holds
+``d_i`` of the cycle before, as a plain copy does. The voter, the mismatch flag and the reset are
+the same, and the enable has no reset term.
+
+A flipped copy differs from ``d_i`` at once, so its gate opens and the next edge corrects it. An
+upset in one copy's gate latch or comparator gives that copy an extra edge, which at worst loads a
+``d_i`` that is still settling, or a missed edge, which leaves it one value behind. Either way the
+other two copies outvote it, the mismatch is counted in ``UPSETS``, and the copy is corrected at
+the next edge because its own enable then sees the difference. A gate shared by the three copies
+would be a single point of failure (one missed edge at a frame counter increment would leave all
+three behind), so the copy check of ``make synth`` requires exactly one gate in each gated copy,
+clocked by the core clock and clocking every flop of that copy. The unit test ``unit-tmr`` forces
+extra and missed edges and flips in both clock phases, and the proofs ``tmr_reg.gated_copy0`` to
+``2`` and ``tmr_reg.gate0`` to ``2`` of ``make formal`` cover a free copy and a free gate enable.
+
+The gated registers clear through their asynchronous reset alone, like the weight copies, so the
+reset must fall after time zero in simulation as well. The unit testbenches of the I2C target and
+the fast-command decoder check the gated copies right after the first reset, and the I2C testbench
+and the top-level case ``reset_values`` then read every register, ``UPSETS`` included.
 
 Upset injection
 ===============
