@@ -587,8 +587,8 @@ them and to read-only registers are acknowledged and ignored. Bits not listed re
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x01``
-     - Register map version
+     - ``0x10``
+     - Release, major number in bits 7:4 and minor in bits 3:0 (``0x10`` is release 1.0)
    * - ``0x0002``
      - ``BUILD_LANES``
      - RO

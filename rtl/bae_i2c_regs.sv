@@ -193,8 +193,9 @@ module bae_i2c_regs
       .mismatch_o(regs_mismatch)
   );
 
-  // Read data, decoded from the pointer alone. Counters that the fast reset
-  // clears read 0 from its first cycle on, before the clear has reached them.
+  // Read data, decoded from the pointer alone. Counters and snapshots that the
+  // fast reset clears read 0 from its first cycle on, before the clear has
+  // reached them.
   always_comb begin
     read_data_o = 8'h00;
 
@@ -214,7 +215,7 @@ module bae_i2c_regs
       REG_LANE_LOCK:        read_data_o = 8'(status_i.lane_locked);
       REG_LANE_DESKEW:      read_data_o = 8'(status_i.lane_deskew);
       REG_FCMD_ERRORS:      read_data_o = status_held ? 8'h00 : regs_q.fcmd_errors.count[7:0];
-      REG_FCMD_ERRORS_HIGH: read_data_o = regs_q.fcmd_errors.high_snapshot;
+      REG_FCMD_ERRORS_HIGH: read_data_o = status_held ? 8'h00 : regs_q.fcmd_errors.high_snapshot;
       REG_UPSETS:           read_data_o = regs_q.upsets.count[7:0];
       REG_UPSETS_HIGH:      read_data_o = regs_q.upsets.high_snapshot;
       default:              ;
@@ -225,7 +226,7 @@ module bae_i2c_regs
         read_data_o = status_held ? 8'h00 : regs_q.lane_errors[l].count[7:0];
       end
       if (pointer_i == lane_address(l, LANE_ERRORS_HIGH)) begin
-        read_data_o = regs_q.lane_errors[l].high_snapshot;
+        read_data_o = status_held ? 8'h00 : regs_q.lane_errors[l].high_snapshot;
       end
       if (pointer_i == lane_address(l, LANE_LOSSES)) begin
         read_data_o = status_held ? 8'h00 : regs_q.lane_losses[l];

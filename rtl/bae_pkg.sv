@@ -187,7 +187,7 @@ package bae_pkg;
   // Register file
   localparam int unsigned REG_ADDR_W = 16;
   localparam logic [7:0] ID_VALUE = 8'hBA;
-  localparam logic [7:0] VERSION_VALUE = 8'h01;
+  localparam logic [7:0] VERSION_VALUE = 8'h10;
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_VERSION = 16'h0001;
   localparam logic [15:0] REG_BUILD_LANES = 16'h0002;

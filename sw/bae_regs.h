@@ -27,7 +27,7 @@
 #define BAE_REG_BUILD_LATENTS 0x0003u
 
 #define BAE_ID_VALUE 0xBAu
-#define BAE_VERSION_VALUE 0x01u
+#define BAE_VERSION_VALUE 0x10u
 
 /* Control and status */
 #define BAE_REG_CONTROL 0x0010u
