@@ -17,13 +17,25 @@ NETLIST_X_CASE := netlist_x_start
 NETLIST_small ?= $(BUILD_DIR)/synth-small/results/ihp-sg13g2/bae_small/base/1_2_yosys.v
 NETLIST_large ?= $(BUILD_DIR)/synth-large/results/ihp-sg13g2/bae_large/base/1_2_yosys.v
 
+# Cells of the Verilator bench. flat has Yosys flatten the netlist with the
+# Liberty cells, which takes more than 10 GB for the large build. cells keeps
+# the netlist's hierarchy and reads the Liberty cells as modules. Its bench
+# has no SAIF trace and is compiled at -O0, because it only runs the upset
+# case and its C++ is large.
+NETLIST_CELL_MODEL_small ?= flat
+NETLIST_CELL_MODEL_large ?= cells
+netlist_cells = $(NETLIST_CELL_MODEL_$(1))
+netlist_bench_files = $(if $(filter cells,$(call netlist_cells,$(1))),build/netlist-$(1)/netlist_lines.v \
+  build/netlist-$(1)/cells.v dv/netlist/sg13g2_lgcp_1.v,build/netlist-$(1)/flat.v)
+
 # The bench of make test-top, with the netlist's own backdoor and the
 # activity window of make power. The cover modules bind to RTL internals that
 # the netlist does not have, so they stay out.
 NETLIST_TB_SOURCES = $(filter-out dv/tb/bae_store_backdoor.sv dv/tb/bae_cover.sv dv/tb/bae_i2c_cover.sv,$(TB_SOURCES)) \
-  dv/netlist/bae_store_backdoor.sv \
-  dv/power/bae_power_window.sv
-NETLIST_TB_FLAGS = $(subst -j 0,-j $(NETLIST_JOBS),$(TB_FLAGS)) -Wno-MULTIDRIVEN --trace-saif --trace-underscore
+  dv/netlist/bae_store_backdoor.sv
+NETLIST_TB_FLAGS = $(filter-out $(SIM_COVERAGE_FLAGS),$(TB_FLAGS)) -j $(NETLIST_JOBS) -Wno-MULTIDRIVEN
+NETLIST_TB_FLAGS_flat = --trace-saif --trace-underscore dv/power/bae_power_window.sv
+NETLIST_TB_FLAGS_cells = -CFLAGS -O0
 
 .PHONY: netlist-test netlist-upset netlist-x
 
@@ -58,21 +70,35 @@ build/netlist-%/flat.v: build/netlist-%/netlist.v dv/netlist/flatten.tcl dv/netl
 	@test -f "$(NETLIST_LIBERTY)" || { echo "no Liberty file; is FLOW_HOME set?"; exit 1; }
 	BAE_NETLIST=$< BAE_LIBERTY=$(NETLIST_LIBERTY) BAE_FLAT=$@ $(YOSYS) -q -l $(@D)/flatten.log -c dv/netlist/flatten.tcl
 
+# Verilator's preprocessor takes at most 40,000 tokens on a line, and the
+# large netlist connects whole weight banks on one line, so long lines are
+# broken after every comma
+build/netlist-%/netlist_lines.v: build/netlist-%/netlist.v
+	awk 'length($$0) > 10000 { gsub(/ , /, " ,\n") } { print }' $< > $@
+
+build/netlist-%/cells.v: dv/netlist/cells.tcl
+	@mkdir -p $(@D)
+	@test -f "$(NETLIST_LIBERTY)" || { echo "no Liberty file; is FLOW_HOME set?"; exit 1; }
+	BAE_LIBERTY=$(NETLIST_LIBERTY) BAE_CELLS=$@ $(YOSYS) -q -l $(@D)/cells.log -c dv/netlist/cells.tcl
+
 # Copy list, checked against the RTL's
-build/netlist-%/bae_upset_targets.svh: build/netlist-%/netlist.v build/netlist-%/flat.v dv/netlist/bae_netlist.py \
-    dv/tb/bae_upset_targets.py rtl/bae_%.f $(wildcard rtl/*.sv)
+build/netlist-%/bae_upset_targets.svh: build/netlist-%/netlist.v $$(filter %/flat.v,$$(call netlist_bench_files,$$*)) \
+    dv/netlist/bae_netlist.py dv/tb/bae_upset_targets.py rtl/bae_%.f $(wildcard rtl/*.sv)
 	set -o pipefail; $(PYTHON) dv/netlist/bae_netlist.py $< --build $* --file-list rtl/bae_$*.f \
-	  --verilator $(VERILATOR) --flat $(@D)/flat.v --targets $@ | tee $(@D)/copies.txt
+	  --verilator $(VERILATOR) $(if $(filter cells,$(call netlist_cells,$*)),--hierarchical,--flat $(@D)/flat.v) \
+	  --targets $@ | tee $(@D)/copies.txt
 
 build/netlist-%/bae_netlist_access.svh: build/netlist-%/netlist.v dv/netlist/bae_netlist.py dv/tb/bae_upset_targets.py \
     rtl/bae_%.f $(wildcard rtl/*.sv)
 	$(PYTHON) dv/netlist/bae_netlist.py $< --build $* --file-list rtl/bae_$*.f --verilator $(VERILATOR) --icarus $@
 
-# Verilator bench on the flattened netlist
-build/netlist-%/tb/bae_tb: build/netlist-%/flat.v build/netlist-%/bae_upset_targets.svh $(NETLIST_TB_SOURCES) rtl/bae_pkg.sv
+# Verilator bench on the netlist
+build/netlist-%/tb/bae_tb: $$(call netlist_bench_files,$$*) build/netlist-%/bae_upset_targets.svh \
+    $(NETLIST_TB_SOURCES) dv/power/bae_power_window.sv rtl/bae_pkg.sv
 	@mkdir -p $(@D)
-	@echo "verilate netlist $*"
-	@$(VERILATOR) $(NETLIST_TB_FLAGS) $(shell grep -E '^\+(define|incdir)' rtl/bae_$*.f) rtl/bae_pkg.sv $< \
+	@echo "verilate netlist $* ($(call netlist_cells,$*))"
+	@$(VERILATOR) $(NETLIST_TB_FLAGS) $(NETLIST_TB_FLAGS_$(call netlist_cells,$*)) \
+	  $(shell grep -E '^\+(define|incdir)' rtl/bae_$*.f) rtl/bae_pkg.sv $(call netlist_bench_files,$*) \
 	  +incdir+build/netlist-$* $(NETLIST_TB_SOURCES) -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
@@ -119,5 +145,6 @@ build/netlist-%/$(NETLIST_X_CASE)/result: build/netlist-%/x/bae_netlist_tb.vvp d
 .PHONY: FORCE
 FORCE:
 
-.PRECIOUS: build/netlist-%/netlist.v build/netlist-%/flat.v build/netlist-%/bae_upset_targets.svh \
+.PRECIOUS: build/netlist-%/netlist.v build/netlist-%/flat.v build/netlist-%/netlist_lines.v build/netlist-%/cells.v \
+  build/netlist-%/bae_upset_targets.svh \
   build/netlist-%/bae_netlist_access.svh build/netlist-%/tb/bae_tb build/netlist-%/x/bae_netlist_tb.vvp
