@@ -15,10 +15,10 @@ POWER_CYCLES := 8000
 # Where the activity comes from: icarus runs the netlist on the PDK's cell
 # models and dumps every pin, verilator runs the flattened netlist and
 # writes SAIF, rtl runs the RTL and annotates registers, clock gates, named
-# nets and ports only. The large netlist is too slow in Icarus and too big
-# to flatten for Verilator on a shared machine, so it takes the RTL run.
+# nets and ports only. The large build's Icarus run takes about two hours,
+# but the rtl source overestimates the data power, so both builds take icarus.
 POWER_SOURCE_small ?= icarus
-POWER_SOURCE_large ?= rtl
+POWER_SOURCE_large ?= icarus
 
 .PHONY: power $(addprefix power-,$(POWER_BUILDS))
 
@@ -63,7 +63,7 @@ build/power-%/netlist_pins.txt: build/power-%/netlist.saif build/netlist-%/netli
 build/power-%/rtl/bae_tb: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/power/bae_power_window.sv
 	@mkdir -p $(@D)
 	$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $(@D)/bae_upset_targets.svh
-	$(VERILATOR) $(subst -j 0,-j $(NETLIST_JOBS),$(TB_FLAGS)) --trace-saif --trace-underscore -f rtl/bae_$*.f \
+	$(VERILATOR) $(NETLIST_TB_FLAGS) --trace-saif --trace-underscore -f rtl/bae_$*.f \
 	  +incdir+$(@D) $(TB_SOURCES) dv/power/bae_power_window.sv -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
