@@ -239,7 +239,7 @@ module bae_i2c_target_tb;
     value = 8'h00;
     case (address)
       16'h0000: value = 8'hBA;
-      16'h0001: value = 8'h01;
+      16'h0001: value = 8'h10;
       16'h0002: value = 8'(LANES);
       16'h0003: value = 8'(LATENTS);
       16'h0011: begin
