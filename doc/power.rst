@@ -233,10 +233,12 @@ The small build draws 9.3 mW and still misses its target of 8 mW. Clocking the h
 change took the I2C target from 1.465 to 0.025 mW, the framer's frame counter saved 0.145 mW and
 the fast-command decoder 0.129 mW. The 18 new gates and their comparators add about 1,900 cells,
 which draw 0.023 mW in the gates and little in the logic, because the comparators toggle only
-when a register changes. ``make synth-small`` gives 71,860 cells and 8,682 flops, against 69,958
-cells and 8,682 flops before this step and 71,529 cells and 9,014 flops before zero skip. The
-weight store was not changed, and its figure moved by 0.002 mW between synthesis runs. The large
-build was neither synthesized nor measured with these changes.
+when a register changes. ``make synth-small`` gave 71,860 cells and 8,682 flops on the RTL of
+this step, against 69,958 cells and 8,682 flops before it and 71,529 cells and 9,014 flops before
+zero skip. The weight store was not changed, and its figure moved by 0.002 mW between synthesis
+runs. With two later fixes of the register file's read data, the released RTL synthesizes to
+70,920 cells and draws 9.31 mW. The large build's power on the released RTL comes only from the
+RTL-annotated run (Top-level verification, section Power).
 
 Where the rest goes
 ===================
