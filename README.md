@@ -130,7 +130,8 @@ maps one unit at a time (the large build takes about an hour).
 | total | 70,920 | 8,682 | | 870,906 | 65,394 | |
 
 Buffers are 17,024 of the small build's cells and 463,416 of the large build's. The per-copy
-gates of the held registers cost the I2C target about 600 cells in the small build.
+gates and comparators of the held registers add about 600 cells to the I2C target in the small
+build.
 
 ### Layout by unit
 
@@ -145,11 +146,12 @@ with the block's SDC and 30% of the period as the budget of its internal ports. 
 | framer | 2,552 | yes, 0 | +5.84 | +0.26 | +8.78 | +0.17 | pass | this |
 | I2C target | 3,030 | yes, 0 | +4.75 | +0.34 | +5.47 | +0.18 | pass | this |
 | input capture | 2,604 | yes, 0 | +4.77 | +0.31 | +5.46 | +0.19 | pass | this |
-| MAC array | | not complete | +2.49 after global routing | | | | miss | this (second attempt) |
+| MAC array | | not complete | +2.49 after global routing | | | | miss | this, MAC array files (second attempt) |
 | weight store | | not complete | -0.25 after global routing | | | | miss | earlier, the store's own files unchanged since (second attempt) |
 
 Input capture takes both whole weight banks at its ports (2,281 pins), so `syn/config.mk` gives it a
-die of 600 um. The other units use 40% utilization.
+die of 600 um. The reset synchronizers and the fast-command decoder have a die of 160 um, and the
+other units are placed at 40% utilization.
 
 ## Known issues
 
@@ -175,5 +177,5 @@ die of 600 um. The other units use 40% utilization.
 This is release 1.0. It has every feature of the specification, the `VERSION` register reads
 0x10, no case shows corrupted data or a hang, and `.ci/run` passes. The targets it misses are in
 the results table and the known issues, each with its best figure: power in both builds, the
-weight store's layout at 64 MHz and the MAC array's, which did not complete,, and the large build's netlist upset test, which
-was not run.
+layouts of the weight store and the MAC array, and the large build's netlist upset test, which was
+not run.
