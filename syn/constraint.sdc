@@ -25,9 +25,17 @@ set lane_ports [get_ports -quiet {lane_word_i* fcmd_i}]
 set i2c_ports [get_ports -quiet {scl_i sda_i i2c_address_i* address_i*}]
 
 # Resets are asserted asynchronously and released through the reset
-# synchronizers. Their delays bound the wire from the chip's reset controller,
-# or from the synchronizer when a unit is laid out alone.
-set reset_ports [get_ports -quiet {rst_ni rst_cfg_ni core_rst_ni}]
+# synchronizers. At a block top and on the synchronizer itself rst_ni is the
+# chip's reset, and its delays bound the wire from the reset controller.
+# Every other unit takes its resets from a synchronizer's voter.
+set chip_reset_designs {bae_top bae_classifier bae_reset_sync}
+if {[lsearch -exact $chip_reset_designs [current_design]] >= 0} {
+  set reset_ports [get_ports -quiet rst_ni]
+  set unit_reset_ports {}
+} else {
+  set reset_ports {}
+  set unit_reset_ports [get_ports -quiet {rst_ni rst_cfg_ni core_rst_ni}]
+}
 
 # The link serializer captures the output words on the same clock edge. The
 # maximum leaves a quarter of the period for its wire and setup, and the
@@ -48,6 +56,13 @@ proc bae_delay {command ports max min} {
 }
 bae_delay set_input_delay $lane_ports 4.0 0.3
 bae_delay set_input_delay [concat $i2c_ports $reset_ports] 5.0 0.3
+
+# A unit's reset leaves the synchronizer's second flop and passes its voter.
+# The synchronizer's own layout shows 0.92 ns from the clock edge to its
+# output at the slow corner, clock tree included, and 0.33 ns at the fast
+# corner, so we take 1.0 ns and 0.3 ns. The reset tree inside the unit is
+# then timed by the recovery and removal checks of its own layout.
+bae_delay set_input_delay $unit_reset_ports 1.0 0.3
 bae_delay set_output_delay $link_ports 4.0 -0.1
 bae_delay set_output_delay $sda_ports 5.0 0.0
 
@@ -75,7 +90,7 @@ proc bae_rest {ports chip_ports} {
 }
 set unit_max [expr {0.3 * $clk_period}]
 set unit_min [expr {0.02 * $clk_period}]
-set chip_inputs [concat $lane_ports $i2c_ports $reset_ports [get_ports clk_i]]
+set chip_inputs [concat $lane_ports $i2c_ports $reset_ports $unit_reset_ports [get_ports clk_i]]
 set chip_outputs [concat $link_ports $sda_ports]
 bae_delay set_input_delay [bae_rest [all_inputs] $chip_inputs] $unit_max $unit_min
 bae_delay set_output_delay [bae_rest [all_outputs] $chip_outputs] $unit_max 0.0
