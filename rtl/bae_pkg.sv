@@ -237,10 +237,6 @@ package bae_pkg;
   typedef struct packed {logic [LANES-1:0] lane_enable;} bae_config_t;
 
   // Helpers
-  function automatic logic vote3(input logic a, input logic b, input logic c);
-    return (a & b) | (b & c) | (c & a);
-  endfunction
-
   function automatic logic [7:0] crc8_update(input logic [7:0] crc, input logic bit_in);
     logic feedback;
     feedback = crc[7] ^ bit_in;

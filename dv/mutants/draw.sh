@@ -31,9 +31,20 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null
 }
 
+# Numbered lines of a source outside its BAE_ASSERTIONS_ON blocks, which
+# exist only in simulation with assertions on, so a fault there cannot
+# change the logic
+logic_lines() {
+  awk '/^`ifdef BAE_ASSERTIONS_ON/ { depth = 1; next }
+    depth && /^`if/ { depth++ }
+    depth && /^`endif/ { depth--; next }
+    !depth { print NR ":" $0 }' "$1"
+}
+
 candidates() {
   for unit in $1; do
-    grep -nE "==|!=|&&|\|\||\+ 1| < | > |1'b[01]| & | \| | \^ |!|~" "rtl/$unit.sv" |
+    logic_lines "rtl/$unit.sv" |
+      grep -E "==|!=|&&|\|\||\+ 1| < | > |1'b[01]| & | \| | \^ |!|~" |
       grep -vE 'BAE_ASSERT|\|->|\|=>|for \(|^\s*[0-9]+:\s*//|assert|import|localparam|parameter|input|output|logic|module|<= *\S+;$' |
       sed "s|^|$unit:|"
   done | taken_out
