@@ -6,6 +6,8 @@ import bae_model
 
 SEED = 6212
 
+CONTROL = 0x0010
+SWAP = 0x01
 EFFECT_DELAY = 4
 COMMAND_BITS = 8
 
@@ -55,6 +57,7 @@ def build(case):
     lanes = case.build.lanes
     case.add_frames(case.uniform_frames(600))
     case.random_bank(0)
+    case.random_bank(1)
 
     # The lane moves one word earlier. In the large build it is the latest lane,
     # and the other two sit at deskew 1 until the re-phase clears them.
@@ -72,7 +75,9 @@ def build(case):
     # slip of the command line between them
     effect = case.fcmd_boundary(0) + COMMAND_BITS - 1 + EFFECT_DELAY
     case.fcmd_phase = (case.fcmd_phase + phase_zero + WAITING_AGES[0] - effect) % 8
+    # A bank swap lands among the RESYNCs, so that the bank bit changes too
     ready = rephase + 200
+    case.write_transfer(ready, CONTROL, SWAP)
     for age in WAITING_AGES:
         effect = case.fcmd(ready, "RESYNC") + EFFECT_DELAY
         assert (effect - phase_zero - age) % 8 == 0, "RESYNC off its phase"

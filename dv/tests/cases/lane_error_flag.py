@@ -69,7 +69,7 @@ def read_counters(case, free):
 def build(case):
     lanes = case.build.lanes
 
-    # Large build: lane 0 one word ahead of the others, so it runs at deskew 1
+    # Lane 0 a word ahead of the others in the large build
     case.delays = [0] if lanes == 1 else [0, 32, 32]
     case.fcmd_phase = (case.phase_zero(0) + FIRST_WORD - EFFECT_DELAY - 7) % 8
     case.add_frames(case.uniform_frames(60))
@@ -77,12 +77,12 @@ def build(case):
     free = read_counters(case, 400)
     late = set()
 
-    # One bad frame, its header at word 7 next to the following frame
+    # One bad frame, at word 7
     frame = next_frame(case, free)
     bad_header(case, late, frame, 0, WORD_END)
     free = read_counters(case, case.phase_zero(frame + 2))
 
-    # Two bad frames in a row, the bad headers on either side of their boundary
+    # Two bad frames in a row
     lane = 1 % lanes
     frame = next_frame(case, free)
     bad_header(case, late, frame, lane, WORD_END)
@@ -90,7 +90,7 @@ def build(case):
     case.expect(case.phase_zero(frame + 1), "phase0")
     free = read_counters(case, case.phase_zero(frame + 3))
 
-    # The last frame sent before a RESYNC: its first word is due in the effect cycle
+    # Last frame sent before a RESYNC
     lane = 2 % lanes
     frame = next_frame(case, free)
     bad_header(case, late, frame, lane, 3)
@@ -98,8 +98,8 @@ def build(case):
     case.expect(next_phase_zero(case, effect), "phase0")
     free = read_counters(case, effect + 16)
 
-    # The last frame captured before a RESYNC, dropped in P + 8 (no lane error)
-    # and in P + 9 (counted)
+    # Last frame captured before a RESYNC. A RESYNC in P + 8 drops it without a
+    # lane error, and one in P + 9 drops it after its error has counted.
     for frame_age, counted in ((ERROR_DELAY, False), (ERROR_DELAY + 1, True)):
         ready = resync_at(case, free, frame_age)
         frame = next_frame(case, ready + 8)
