@@ -6,6 +6,7 @@ STICKY = 0x0012
 LANE_ERRORS = 0x0020
 LANE_ERROR = 0x02
 EFFECT_DELAY = 4
+LAST_BIT = 7
 ERROR_DELAY = 8
 FIRST_WORD = 45
 WORD_END = 7
@@ -21,10 +22,10 @@ def next_frame(case, cycle):
 
 
 def bad_header(case, late, frame, lane, word, counted=True):
-    """Marks one raw word of the lane to be sent a bit late, which spoils one header of the frame.
+    """Marks one raw word of the lane to be sent one bit late, which spoils one header of the frame.
 
-    The lanes sit at bit offset 0, where an aligned word is the raw word alone, so
-    the slip spoils exactly that header and the channels beside it."""
+    The lanes sit at bit offset 0, where the aligned word is the raw word alone,
+    so only that word's header and channels are spoiled."""
     late.add((lane, case.frame_cycle(frame, lane) + word))
     if counted:
         case.expect(case.phase_zero(frame) + ERROR_DELAY, "lane_error", lane)
@@ -49,13 +50,13 @@ def resync_at(case, ready, frame_age):
     """Slips the command line so that a RESYNC can take effect frame_age cycles after a phase 0.
 
     Returns the cycle from which the command can be sent."""
-    boundary = (case.phase_zero(0) + frame_age - EFFECT_DELAY - 7) % 8
+    boundary = (case.phase_zero(0) + frame_age - EFFECT_DELAY - LAST_BIT) % 8
     slip = (boundary - case.fcmd_boundary(ready)) % 8
     return case.fcmd_realign(ready, slip) if slip else ready
 
 
 def resync(case, frame, frame_age):
-    effect = case.fcmd(case.phase_zero(frame) + frame_age - EFFECT_DELAY - 7, "RESYNC") + EFFECT_DELAY
+    effect = case.fcmd(case.phase_zero(frame) + frame_age - EFFECT_DELAY - LAST_BIT, "RESYNC") + EFFECT_DELAY
     assert effect == case.phase_zero(frame) + frame_age, "RESYNC off its cycle"
     return effect
 
@@ -71,7 +72,7 @@ def build(case):
 
     # Lane 0 a word ahead of the others in the large build
     case.delays = [0] if lanes == 1 else [0, 32, 32]
-    case.fcmd_phase = (case.phase_zero(0) + FIRST_WORD - EFFECT_DELAY - 7) % 8
+    case.fcmd_phase = (case.phase_zero(0) + FIRST_WORD - EFFECT_DELAY - LAST_BIT) % 8
     case.add_frames(case.uniform_frames(60))
     case.random_bank(0)
     free = read_counters(case, 400)
