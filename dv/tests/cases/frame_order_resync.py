@@ -71,13 +71,16 @@ def build(case):
     case.expect(rephase, "rephase")
     phase_zero = rephase % 8
 
-    # RESYNC at each age, FRAME_ZERO in the next command word, and a one-bit
-    # slip of the command line between them
+    # Command words aimed at the first age
     effect = case.fcmd_boundary(0) + COMMAND_BITS - 1 + EFFECT_DELAY
     case.fcmd_phase = (case.fcmd_phase + phase_zero + WAITING_AGES[0] - effect) % 8
+
     # A bank swap lands among the RESYNCs, so that the bank bit changes too
     ready = rephase + 200
     case.write_transfer(ready, CONTROL, SWAP)
+
+    # RESYNC at each age, FRAME_ZERO in the next command word, and a one-bit
+    # slip of the command line between them
     for age in WAITING_AGES:
         effect = case.fcmd(ready, "RESYNC") + EFFECT_DELAY
         assert (effect - phase_zero - age) % 8 == 0, "RESYNC off its phase"

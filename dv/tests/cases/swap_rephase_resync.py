@@ -72,6 +72,8 @@ def build(case):
     build = case.build
     lanes = build.lanes
     case.add_frames(case.uniform_frames(900))
+
+    # Two banks whose shifts differ as well
     case.random_bank(0)
     case.random_bank(1)
     for item in (build.conv_shift_item, build.dense_shift_item):
