@@ -301,7 +301,9 @@ Let *T* be the cycle in which the latest lane's last raw word of a frame is at t
 the raw word that holds bit 0 of aligned word 7. Then phase 0 of the frame is cycle *T* - 5,
 word 7 is in the aligned register in cycle *T* + 2, and the first output word of the frame is in
 cycle *T* + 40. The latency is 40 cycles at every bit offset, with and without deskew, and after a
-RESYNC, a re-phase or a RESET.
+RESYNC, a re-phase or a RESET. A frame in which the latest lane is not good while every good lane
+sits at deskew 1 is counted from the phase 0 the sequencer keeps until its re-phase, so it leaves
+41 cycles after the last word of the lanes that remain (see Deskew).
 
 Arithmetic
 ==========

@@ -1336,7 +1336,10 @@ def latencies(block, trace):
         if not near:
             missing += 1
             continue
-        measured.append((near[0] - frame.reference, frame.start))
+        # Every good lane at deskew 1 means the latest lane was lost and the re-phase is still to
+        # come, so the frame leaves one cycle late against the lanes that remain
+        late = frame.reference < frame.start + LAST_WORD_TO_PHASE0
+        measured.append((near[0] - frame.reference - int(late), frame.start))
     return measured, missing
 
 
