@@ -135,9 +135,7 @@ module bae_latency_check
   logic        [                  3:0] assembly;
   logic        [                  3:0] assembly_expected;
   logic                                send_expected;
-  logic                                sending_on;
   int unsigned                         entry_expected;
-  logic                                shift_expected;
   logic                                capture_follows;
   logic                                framer_follows;
   logic                                start_in_run;
@@ -175,16 +173,12 @@ module bae_latency_check
     assembly_expected[1] = assembly_record.bank;
     assembly_expected[0] = assembly_record.frame_zero;
     send_expected = stage_start(view, SEND_START);
-    sending_on = u_top.u_framer.sending_q && u_top.u_framer.word_q != LAST_PHASE;
-    shift_expected = send_expected || sending_on;
 
     framer_follows = u_top.u_framer.flag_capture == stage_start(view, FLAG_START);
     framer_follows &= assembly == assembly_expected;
     entry_expected = assembly_expected[2] ? 1 << u_top.u_framer.pointer_q : 0;
     framer_follows &= u_top.u_framer.entry_write == entry_expected;
     framer_follows &= u_top.u_framer.send == send_expected;
-    framer_follows &= u_top.u_framer.load_select == (send_expected ? '1 : '0);
-    framer_follows &= u_top.u_framer.shift_enable == shift_expected;
 
     start_in_run = !u_top.u_framer.start || view.run;
   end

@@ -14,7 +14,6 @@ module bae_sequencer_recovery
 
   localparam int unsigned RECOVERY_CYCLES = 16;
   localparam int unsigned AGE_W = 5;
-  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(WORDS_PER_FRAME - 1);
 
   // Frame slot of the latest live lane, free in the first cycle
   logic [PHASE_W-1:0] slot_q;
@@ -146,9 +145,7 @@ module bae_sequencer_recovery
   logic        [                  3:0] assembly;
   logic        [                  3:0] assembly_expected;
   logic                                send_expected;
-  logic                                sending_on;
   int unsigned                         entry_expected;
-  logic                                shift_expected;
   logic                                capture_follows;
   logic                                framer_follows;
   logic                                start_in_run;
@@ -181,16 +178,12 @@ module bae_sequencer_recovery
     assembly_expected[1] = assembly_record.bank;
     assembly_expected[0] = assembly_record.frame_zero;
     send_expected = stage_start(seq, SEND_START);
-    sending_on = u_framer.sending_q && u_framer.word_q != LAST_PHASE;
-    shift_expected = send_expected || sending_on;
 
     framer_follows = u_framer.flag_capture == stage_start(seq, FLAG_START);
     framer_follows &= assembly == assembly_expected;
     entry_expected = assembly_expected[2] ? 1 << u_framer.pointer_q : 0;
     framer_follows &= u_framer.entry_write == entry_expected;
     framer_follows &= u_framer.send == send_expected;
-    framer_follows &= u_framer.load_select == (send_expected ? '1 : '0);
-    framer_follows &= u_framer.shift_enable == shift_expected;
 
     start_in_run = !u_framer.start || seq.run;
   end

@@ -3,11 +3,10 @@
 // Output framer. Once a frame's latents are ready we build header, frame
 // counter, latents and CRC-8 in one cycle and park the result in one of three
 // buffer entries, written in turn. The entry due next is always the oldest
-// one, and it is loaded into the output shift register when the frame's
-// record is still valid in the cycle before word 0 is due and the sequencer
-// is in RUN in that cycle. A TMR word counter then sends all eight words, so
-// a started frame is never cut short. The stage controls are registered from
-// the sequencer's next view.
+// one, and it is copied into the output register in the cycle before word 0
+// is due. If the frame's record is still valid then and the sequencer is in
+// RUN, a TMR word counter starts and picks one word of the output register in
+// each of the next eight cycles, so a started frame is never cut short.
 module bae_framer
   import bae_pkg::*;
 (
@@ -31,13 +30,7 @@ module bae_framer
   localparam int unsigned BUFFER_ENTRIES = 3;
   localparam int unsigned POINTER_W = 2;
   localparam logic [PHASE_W-1:0] LAST_WORD = PHASE_W'(WORDS_PER_FRAME - 1);
-
-  // The load select of the output shift register is split into groups of at
-  // most SELECT_LOADS bits
-  localparam int unsigned SELECT_LOADS = 100;
-  localparam int unsigned SELECT_GROUPS = (FRAME_BITS + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned SELECT_SLICE = (FRAME_BITS + SELECT_GROUPS - 1) / SELECT_GROUPS;
-  localparam int unsigned CONTROL_GROUPS = 4 + BUFFER_ENTRIES + SELECT_GROUPS;
+  localparam int unsigned CONTROL_GROUPS = 3;
 
   // Schedule, in cycles after the frame's phase 0
   localparam int unsigned LANE_ERROR_CAPTURE = OPERAND_START + WORDS_PER_FRAME - 1;
@@ -65,8 +58,6 @@ module bae_framer
   logic assembly_zero;
   logic [BUFFER_ENTRIES-1:0] entry_write;
   logic send;
-  logic [SELECT_GROUPS-1:0] load_select;
-  logic shift_enable;
 
   // Assembly
   logic lane_error_q;
@@ -79,10 +70,8 @@ module bae_framer
   // Buffer and output
   logic [BUFFER_ENTRIES-1:0][FRAME_BITS-1:0] entry;
   logic start;
-  logic shift_clock;
-  logic [FRAME_BITS-1:0] shift_q;
-  logic [FRAME_BITS-1:0] shifted;
-  logic [FRAME_BITS-1:0] shift_d;
+  logic output_clock;
+  logic [WORDS_PER_FRAME-1:0][LINK_W-1:0] output_q;
 
   logic [TMR_REGISTERS-1:0] mismatch;
   logic [CONTROL_GROUPS-1:0] control_mismatch;
@@ -158,8 +147,7 @@ module bae_framer
   // Buffer entries
   // Every frame slot moves the pointer, written or not, so the entry that the
   // pointer names at the send decision holds the frame written two slots
-  // earlier. An entry's gate enable is decoded with the pointer of the next
-  // cycle.
+  // earlier.
   always_comb begin
     pointer_d = pointer_q;
     if (pointer_q >= POINTER_W'(BUFFER_ENTRIES)) begin
@@ -173,16 +161,7 @@ module bae_framer
     logic write_clock;
     logic [FRAME_BITS-1:0] frame_q;
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_start(SEQ_RESET_VIEW, ASSEMBLY))
-    ) u_gate_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (stage_start(seq_next_i, ASSEMBLY) && (pointer_d == POINTER_W'(i))),
-        .q_o       (entry_write[i]),
-        .mismatch_o(control_mismatch[2+i])
-    );
+    assign entry_write[i] = frame_write && (pointer_q == POINTER_W'(i));
 
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
@@ -206,7 +185,7 @@ module bae_framer
       .rst_ni    (rst_ni),
       .d_i       (stage_start(seq_next_i, SEND_DECISION)),
       .q_o       (send),
-      .mismatch_o(control_mismatch[2+BUFFER_ENTRIES])
+      .mismatch_o(control_mismatch[2])
   );
 
   always_comb begin
@@ -224,51 +203,19 @@ module bae_framer
     end
   end
 
-  // Output shift register
-  // The gate opens and the entry is loaded at every send decision, also at
-  // one that the RUN flag then stops. Nothing is lost, because at a send
-  // decision no frame is being sent except in its last word, and the link
-  // shows the idle word while sending_q is low.
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_start(SEQ_RESET_VIEW, SEND_DECISION))
-  ) u_shift_gate_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (stage_start(seq_next_i, SEND_DECISION) || (sending_d && word_d != LAST_WORD)),
-      .q_o       (shift_enable),
-      .mismatch_o(control_mismatch[3+BUFFER_ENTRIES])
-  );
-
-  for (genvar g = 0; g < SELECT_GROUPS; g++) begin : g_shift_select
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_start(SEQ_RESET_VIEW, SEND_DECISION))
-    ) u_load_select (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (stage_start(seq_next_i, SEND_DECISION)),
-        .q_o       (load_select[g]),
-        .mismatch_o(control_mismatch[4+BUFFER_ENTRIES+g])
-    );
-  end
-
-  assign shifted = shift_q << LINK_W;
-
-  always_comb begin
-    for (int b = 0; b < FRAME_BITS; b++) begin
-      shift_d[b] = load_select[b/SELECT_SLICE] ? entry[pointer_q][b] : shifted[b];
-    end
-  end
-
-  bae_clock_gate u_shift_gate (
+  // Output register
+  // The entry is copied at every send decision, also at one that the RUN
+  // flag then stops. Nothing is lost, because at a send decision no frame is
+  // being sent except in its last word, and the link shows the idle word
+  // while sending_q is low.
+  bae_clock_gate u_output_gate (
       .clk_i   (clk_i),
-      .enable_i(shift_enable),
-      .gclk_o  (shift_clock)
+      .enable_i(send),
+      .gclk_o  (output_clock)
   );
 
-  always_ff @(posedge shift_clock) begin
-    shift_q <= shift_d;
+  always_ff @(posedge output_clock) begin
+    output_q <= entry[pointer_q];
   end
 
   // Control registers
@@ -314,7 +261,7 @@ module bae_framer
   );
 
   // Outputs
-  assign link_word_o = sending_q ? shift_q[FRAME_BITS-1-:LINK_W] : IDLE_WORD;
+  assign link_word_o = sending_q ? output_q[LAST_WORD-word_q] : IDLE_WORD;
   assign link_sof_o = sending_q && (word_q == '0);
   assign link_valid_o = sending_q;
   assign upset_o = (|mismatch) | (|control_mismatch);
@@ -340,11 +287,7 @@ module bae_framer
   `BAE_ASSERT(a_start_in_run, start |-> run_i, clk_i, rst_ni)
   `BAE_ASSERT(a_fixed_latency, link_sof_o |-> $past(send && run_i), clk_i, rst_ni)
   `BAE_ASSERT(a_send_at_phase, send |-> $past(seq_next_i.phase) == SEND_PHASE, clk_i, rst_ni)
-  `BAE_ASSERT(a_selects_agree, load_select == {SELECT_GROUPS{send}}, clk_i, rst_ni)
-  `BAE_ASSERT(a_entry_write, entry_write == (frame_write ? BUFFER_ENTRIES'(1) << pointer_q : '0),
-              clk_i, rst_ni)
-  `BAE_ASSERT(a_shift_enable, shift_enable == (send || (sending_q && word_q != LAST_WORD)), clk_i,
-              rst_ni)
+  `BAE_ASSERT(a_output_held, sending_q && word_q != LAST_WORD |=> $stable(output_q), clk_i, rst_ni)
   `BAE_ASSERT(a_idle_between_frames, !link_valid_o |-> link_word_o == IDLE_WORD && !link_sof_o,
               clk_i, rst_ni)
   `BAE_ASSERT(a_pointer_legal, pointer_q < POINTER_W'(BUFFER_ENTRIES), clk_i, rst_ni)

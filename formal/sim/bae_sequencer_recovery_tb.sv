@@ -59,7 +59,6 @@ module bae_sequencer_recovery_tb;
 `ifndef BAE_SMALL
     `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[1].u_gate_enable)
     `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[2].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.g_shift_select[1].u_load_select)
 `endif
     `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[0].u_gate_enable)
     `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[1].u_gate_enable)
@@ -71,12 +70,7 @@ module bae_sequencer_recovery_tb;
     `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[7].u_gate_enable)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_flag_strobe)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_assembly)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[0].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[1].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.g_entry[2].u_gate_enable)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_send_strobe)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.u_shift_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_framer.g_shift_select[0].u_load_select)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_pointer)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_sending)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_word)
