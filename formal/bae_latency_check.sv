@@ -143,7 +143,7 @@ module bae_latency_check
   assign view = u_top.seq;
 
   for (genvar w = 0; w < WORDS_PER_FRAME; w++) begin : g_slot
-    assign slot_enable[w]   = u_top.u_input_capture.g_word[w].slot_enable;
+    assign slot_enable[w]   = u_top.u_input_capture.slot_enable[w];
     assign slot_expected[w] = word_record.valid && word_step == PHASE_W'(w);
   end
 

@@ -102,7 +102,7 @@ module bae_sequencer_recovery
       .config_i          (config_value),
       .seq_next_i        (seq_next),
       .deskew_i          (deskew),
-      .bank_i            ('0),
+      .calib_i           ('0),
       .lane_status_o     (capture_status),
       .operand_o         (operand),
       .frame_lane_error_o(frame_lane_error),
@@ -151,7 +151,7 @@ module bae_sequencer_recovery
   logic                                start_in_run;
 
   for (genvar w = 0; w < WORDS_PER_FRAME; w++) begin : g_slot
-    assign slot_enable[w]   = u_capture.g_word[w].slot_enable;
+    assign slot_enable[w]   = u_capture.slot_enable[w];
     assign slot_expected[w] = word_record.valid && word_step == PHASE_W'(w);
   end
 

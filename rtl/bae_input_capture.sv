@@ -8,7 +8,8 @@
 // checked. After word 7 the capture register is copied once into the conv
 // operand register, with the channels of every lane that was not good zeroed.
 // The stage controls are decoded a cycle early from the sequencer's next view
-// and sit in triplicated registers beside their loads.
+// into one triplicated register, and the selects and gate enables are decoded
+// from its voted value.
 module bae_input_capture
   import bae_pkg::*;
 (
@@ -18,7 +19,7 @@ module bae_input_capture
     input  bae_config_t                                      config_i,
     input  bae_seq_t                                         seq_next_i,
     input  logic             [   LANES-1:0]                  deskew_i,
-    input  bae_bank_t        [         1:0]                  bank_i,
+    input  bae_bank_calib_t  [         1:0]                  calib_i,
     output bae_lane_status_t [   LANES-1:0]                  lane_status_o,
     output bae_act_t         [CHANNELS-1:0]                  operand_o,
     output logic                                             frame_lane_error_o,
@@ -34,15 +35,14 @@ module bae_input_capture
   localparam int unsigned WORD_START = CAPTURE_START - 1;
   localparam int unsigned LOAD_START = OPERAND_START - 1;
 
-  // Select lines by bank and word. Three control groups are shared, and
-  // every clock gate has a group of its own.
+  // Select lines by bank and word
   localparam int unsigned SELECT_LINES = 2 * WORDS_PER_FRAME;
-  localparam int unsigned CONTROL_GROUPS = 3 + WORDS_PER_FRAME + LANES;
 
   // Lanes and deskew
   logic [LANES-1:0][LANE_WORD_W-1:0] aligned;
   logic [LANES-1:0][LANE_WORD_W-1:0] delayed_q;
   logic [LANES-1:0][LANE_WORD_W-1:0] deskewed;
+  logic [LANES-1:0] delay_enable;
   logic [LANES-1:0] locked;
   logic [LANES-1:0] loss;
   logic [LANES-1:0] lane_upset;
@@ -60,12 +60,33 @@ module bae_input_capture
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delayed_q <= '0;
-    end else begin
-      delayed_q <= aligned;
+  // Deskew delay
+  // The delay of a lane loads only while its deskew is set or when the next
+  // cycle is phase 0. The enable comes straight from the sequencer's voters,
+  // not from a register of ours, because a deskew can turn on only at phase
+  // 0 and the delay must load in the cycle before, which only the next view
+  // announces.
+  for (genvar l = 0; l < LANES; l++) begin : g_delay
+    logic delay_clock;
+    logic [LANE_WORD_W-1:0] lane_q;
+
+    assign delay_enable[l] = deskew_i[l] || (seq_next_i.phase == '0);
+
+    bae_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .enable_i(delay_enable[l]),
+        .gclk_o  (delay_clock)
+    );
+
+    always_ff @(posedge delay_clock or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_q <= '0;
+      end else begin
+        lane_q <= aligned[l];
+      end
     end
+
+    assign delayed_q[l] = lane_q;
   end
 
   always_comb begin
@@ -75,75 +96,59 @@ module bae_input_capture
   end
 
   // Stage controls
-  // Each decode takes a whole view and reads only the fields of its stage.
+  // Valid bit, bank and step of the word stage, and the operand load. Each
+  // decode takes a whole view and reads only the fields of its stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SELECT_LINES-1:0] word_select(input bae_seq_t view);
-    logic [SELECT_LINES-1:0] lines;
-    lines = '0;
-    lines[{stage_record(view, WORD_START).bank, stage_step(view, WORD_START)}] = 1'b1;
-    return lines;
-  endfunction
-
-  function automatic logic word_first(input bae_seq_t view);
-    return stage_step(view, WORD_START) == '0;
-  endfunction
-
-  function automatic logic word_load(input bae_seq_t view, input int unsigned word);
-    return (stage_step(view, WORD_START) == PHASE_W'(word)) && stage_record(view, WORD_START).valid;
-  endfunction
-
-  function automatic logic operand_load(input bae_seq_t view);
-    return (stage_step(view, LOAD_START) == '0) && stage_record(view, LOAD_START).valid;
+  function automatic logic [PHASE_W+2:0] word_stage(input bae_seq_t view);
+    bae_record_t record;
+    logic operand_load;
+    record = stage_record(view, WORD_START);
+    operand_load = (stage_step(view, LOAD_START) == '0) && stage_record(view, LOAD_START).valid;
+    return {record.valid, record.bank, stage_step(view, WORD_START), operand_load};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [CONTROL_GROUPS-1:0] control_mismatch;
+  logic control_mismatch;
+  logic [PHASE_W+2:0] stage_q;
+  logic word_valid;
+  logic word_bank;
+  logic [PHASE_W-1:0] word_step;
+  logic load_strobe;
   logic [SELECT_LINES-1:0] shift_select;
   logic first_word;
-  logic load_strobe;
-
-  // Bank and word select of the calibration shifts, one line per bank and word
-  bae_tmr_reg #(
-      .WIDTH      (SELECT_LINES),
-      .RESET_VALUE(word_select(SEQ_RESET_VIEW))
-  ) u_word_select (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (word_select(seq_next_i)),
-      .q_o       (shift_select),
-      .mismatch_o(control_mismatch[0])
-  );
+  logic [WORDS_PER_FRAME-1:0] slot_enable;
+  logic [LANES-1:0] operand_enable;
 
   bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(word_first(SEQ_RESET_VIEW))
-  ) u_word_first (
+      .WIDTH      (PHASE_W + 3),
+      .RESET_VALUE(word_stage(SEQ_RESET_VIEW))
+  ) u_word_stage (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (word_first(seq_next_i)),
-      .q_o       (first_word),
-      .mismatch_o(control_mismatch[1])
+      .d_i       (word_stage(seq_next_i)),
+      .q_o       (stage_q),
+      .mismatch_o(control_mismatch)
   );
 
-  // Lane events and the frame's lane-error flag
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(operand_load(SEQ_RESET_VIEW))
-  ) u_operand_strobe (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (operand_load(seq_next_i)),
-      .q_o       (load_strobe),
-      .mismatch_o(control_mismatch[2])
-  );
+  // Selects and gate enables, from the voted stage
+  assign {word_valid, word_bank, word_step, load_strobe} = stage_q;
+
+  always_comb begin
+    shift_select = '0;
+    shift_select[{word_bank, word_step}] = 1'b1;
+    first_word = word_step == '0;
+    for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+      slot_enable[w] = word_valid && (word_step == PHASE_W'(w));
+    end
+    operand_enable = {LANES{load_strobe}};
+  end
 
   // Good lane check
   logic [LANES-1:0] frame_enable_d;
   logic [LANES-1:0] frame_enable_q;
   logic [LANES-1:0] good_d;
   logic [LANES-1:0] good_q;
-  logic frame_enable_mismatch;
-  logic good_mismatch;
+  logic check_mismatch;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -159,37 +164,28 @@ module bae_input_capture
     end
   end
 
+  // Both flags hold while the lanes are clean, so the group is clocked on change
   bae_tmr_reg #(
-      .WIDTH(LANES)
-  ) u_frame_enable (
+      .WIDTH          (2 * LANES),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_lane_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (frame_enable_d),
-      .q_o       (frame_enable_q),
-      .mismatch_o(frame_enable_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(LANES)
-  ) u_good (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (good_d),
-      .q_o       (good_q),
-      .mismatch_o(good_mismatch)
+      .d_i       ({frame_enable_d, good_d}),
+      .q_o       ({frame_enable_q, good_q}),
+      .mismatch_o(check_mismatch)
   );
 
   // Events
   assign lane_error_o = load_strobe ? (frame_enable_q & ~good_q) : '0;
   assign lane_loss_o  = loss & config_i.lane_enable;
-  assign upset_o      = (|lane_upset) | frame_enable_mismatch | good_mismatch | (|control_mismatch);
+  assign upset_o      = (|lane_upset) | check_mismatch | control_mismatch;
 
   // Calibration
   bae_calib_t [1:0][LANES-1:0][WORDS_PER_FRAME-1:0][CHANNELS_PER_WORD-1:0] calib;
   bae_act_t [LANES-1:0][CHANNELS_PER_WORD-1:0] calibrated;
 
-  assign calib[0] = bank_i[0].calib;
-  assign calib[1] = bank_i[1].calib;
+  assign calib = calib_i;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -212,24 +208,12 @@ module bae_input_capture
   bae_act_t [LANES-1:0][CHANNELS_PER_WORD-1:0] capture[WORDS_PER_FRAME];
 
   for (genvar w = 0; w < WORDS_PER_FRAME; w++) begin : g_word
-    logic slot_enable;
     logic slot_clock;
     bae_act_t [LANES-1:0][CHANNELS_PER_WORD-1:0] slot_q;
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(word_load(SEQ_RESET_VIEW, w))
-    ) u_gate_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (word_load(seq_next_i, w)),
-        .q_o       (slot_enable),
-        .mismatch_o(control_mismatch[3+w])
-    );
-
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
-        .enable_i(slot_enable),
+        .enable_i(slot_enable[w]),
         .gclk_o  (slot_clock)
     );
 
@@ -246,23 +230,11 @@ module bae_input_capture
 
   // Conv operand register, one gate per lane
   bae_act_t [LANES-1:0][WORDS_PER_FRAME-1:0][CHANNELS_PER_WORD-1:0] operand_q;
-  logic [LANES-1:0] operand_enable;
   logic frame_lane_error_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_operand
     logic operand_clock;
     bae_act_t [WORDS_PER_FRAME-1:0][CHANNELS_PER_WORD-1:0] lane_q;
-
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(operand_load(SEQ_RESET_VIEW))
-    ) u_gate_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (operand_load(seq_next_i)),
-        .q_o       (operand_enable[l]),
-        .mismatch_o(control_mismatch[3+WORDS_PER_FRAME+l])
-    );
 
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
@@ -302,14 +274,12 @@ module bae_input_capture
   `BAE_ASSERT(a_error_flag, load_strobe |=> frame_lane_error_o == (|$past(lane_error_o)), clk_i,
               rst_ni)
   `BAE_ASSERT(a_one_select_line, $onehot(shift_select), clk_i, rst_ni)
-  `BAE_ASSERT(a_operand_gates_agree, operand_enable == {LANES{load_strobe}}, clk_i, rst_ni)
-  `BAE_ASSERT(a_select_follows_view, 1'b1 |=> shift_select == word_select($past(seq_next_i)),
-              clk_i, rst_ni)
-  `BAE_ASSERT(a_strobe_follows_view, 1'b1 |=> load_strobe == operand_load($past(seq_next_i)),
-              clk_i, rst_ni)
+  `BAE_ASSERT(a_stage_follows_view, 1'b1 |=> stage_q == word_stage($past(seq_next_i)), clk_i,
+              rst_ni)
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     `BAE_ASSERT(a_bad_lane_zeroed, load_strobe && !good_q[l] |=> operand_q[l] == '0, clk_i, rst_ni)
+    `BAE_ASSERT(a_delay_current, deskew_i[l] |-> delayed_q[l] == $past(aligned[l]), clk_i, rst_ni)
   end
 
 endmodule

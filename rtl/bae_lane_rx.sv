@@ -35,6 +35,14 @@ module bae_lane_rx
   localparam logic [SKIP_W-1:0] SKIP_AFTER_RESET = SKIP_W'(2);
   localparam logic [SKIP_W-1:0] SKIP_AFTER_SLIP = SKIP_W'(1);
 
+  // Lock state group
+  localparam int unsigned STATE_W = $bits(bae_lane_state_e);
+  localparam int unsigned LOCK_W = STATE_W + OFFSET_W + RUN_W + SKIP_W + BAD_HEADERS_W
+      + BAD_FRAMES_W + 1;
+  localparam logic [LOCK_W-1:0] LOCK_RESET = {
+    LANE_HUNT, OFFSET_W'(0), RUN_W'(0), SKIP_AFTER_RESET, BAD_HEADERS_W'(0), BAD_FRAMES_W'(0), 1'b0
+  };
+
   // Raw words and aligner
   logic [LANE_WORD_W-1:0] raw_q;
   logic [LANE_WORD_W-1:0] previous_q;
@@ -61,7 +69,7 @@ module bae_lane_rx
   // Lock state
   bae_lane_state_e state_d;
   bae_lane_state_e state_q;
-  logic [$bits(bae_lane_state_e)-1:0] state_vote;
+  logic [STATE_W-1:0] state_vote;
   logic [OFFSET_W-1:0] offset_d;
   logic [RUN_W-1:0] run_d;
   logic [RUN_W-1:0] run_q;
@@ -76,47 +84,24 @@ module bae_lane_rx
   logic frame_bad_d;
   logic frame_bad_q;
 
-  logic state_mismatch;
-  logic offset_mismatch;
-  logic run_mismatch;
+  logic lock_mismatch;
   logic word_mismatch;
-  logic skip_mismatch;
-  logic bad_headers_mismatch;
-  logic bad_frames_mismatch;
-  logic frame_bad_mismatch;
 
+  // Everything but the word count holds while the lane is locked and clean,
+  // so it is one group clocked on change
   bae_tmr_reg #(
-      .WIDTH      ($bits(bae_lane_state_e)),
-      .RESET_VALUE(LANE_HUNT)
-  ) u_state (
+      .WIDTH          (LOCK_W),
+      .RESET_VALUE    (LOCK_RESET),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_lock (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (state_d),
-      .q_o       (state_vote),
-      .mismatch_o(state_mismatch)
+      .d_i       ({state_d, offset_d, run_d, skip_d, bad_headers_d, bad_frames_d, frame_bad_d}),
+      .q_o       ({state_vote, offset_q, run_q, skip_q, bad_headers_q, bad_frames_q, frame_bad_q}),
+      .mismatch_o(lock_mismatch)
   );
 
   assign state_q = bae_lane_state_e'(state_vote);
-
-  bae_tmr_reg #(
-      .WIDTH(OFFSET_W)
-  ) u_offset (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (offset_d),
-      .q_o       (offset_q),
-      .mismatch_o(offset_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(RUN_W)
-  ) u_run (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (run_d),
-      .q_o       (run_q),
-      .mismatch_o(run_mismatch)
-  );
 
   bae_tmr_reg #(
       .WIDTH(PHASE_W)
@@ -128,49 +113,7 @@ module bae_lane_rx
       .mismatch_o(word_mismatch)
   );
 
-  bae_tmr_reg #(
-      .WIDTH      (SKIP_W),
-      .RESET_VALUE(SKIP_AFTER_RESET)
-  ) u_skip (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (skip_d),
-      .q_o       (skip_q),
-      .mismatch_o(skip_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(BAD_HEADERS_W)
-  ) u_bad_headers (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (bad_headers_d),
-      .q_o       (bad_headers_q),
-      .mismatch_o(bad_headers_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(BAD_FRAMES_W)
-  ) u_bad_frames (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (bad_frames_d),
-      .q_o       (bad_frames_q),
-      .mismatch_o(bad_frames_mismatch)
-  );
-
-  bae_tmr_reg #(
-      .WIDTH(1)
-  ) u_frame_bad (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (frame_bad_d),
-      .q_o       (frame_bad_q),
-      .mismatch_o(frame_bad_mismatch)
-  );
-
-  assign upset_o = state_mismatch | offset_mismatch | run_mismatch | word_mismatch | skip_mismatch
-                 | bad_headers_mismatch | bad_frames_mismatch | frame_bad_mismatch;
+  assign upset_o = lock_mismatch | word_mismatch;
 
   // Header checks
   logic [HEADER_W-1:0] header;

@@ -86,6 +86,9 @@ package bae_pkg;
     bae_shift_t dense_shift;
   } bae_bank_t;
 
+  // Calibration shifts of one bank, all that input capture reads
+  typedef bae_calib_t [CHANNELS-1:0] bae_bank_calib_t;
+
   // Item write from the register file, already checked against the bank in use
   typedef struct packed {
     logic valid;

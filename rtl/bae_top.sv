@@ -85,7 +85,7 @@ module bae_top
       .config_i          (config_q),
       .seq_next_i        (seq_next),
       .deskew_i          (deskew),
-      .bank_i            (bank),
+      .calib_i           ({bank[1].calib, bank[0].calib}),
       .lane_status_o     (lane_status),
       .operand_o         (operand),
       .frame_lane_error_o(frame_lane_error),

@@ -41,7 +41,7 @@ TARGET_CASE = re.compile(r"\s*(\d+): return (.+);$")
 # lane and framer state of the stage units
 NO_STAGE_CONTROL = ("u_cfg_reset.", "u_core_reset.", "u_sequencer.", "u_weight_store.", "u_fcmd_decoder.",
                     "u_i2c_target.")
-STAGE_STATE = re.compile(r"u_input_capture\.(g_lane\[\d+\]\.u_lane\..+|u_frame_enable|u_good)$"
+STAGE_STATE = re.compile(r"u_input_capture\.(g_lane\[\d+\]\.u_lane\..+|u_lane_check)$"
                          r"|u_framer\.(u_pointer|u_sending|u_word|u_counter)$")
 
 

@@ -52,22 +52,7 @@ module bae_sequencer_recovery_tb;
     u_check.frame_zero_q = 1'($urandom);
 
     // Stage controls and the framer's own state
-    `BAE_SCRAMBLE_AT(u_check.u_capture.u_word_select)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.u_word_first)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.u_operand_strobe)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[0].u_gate_enable)
-`ifndef BAE_SMALL
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[1].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_operand[2].u_gate_enable)
-`endif
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[0].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[1].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[2].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[3].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[4].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[5].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[6].u_gate_enable)
-    `BAE_SCRAMBLE_AT(u_check.u_capture.g_word[7].u_gate_enable)
+    `BAE_SCRAMBLE_AT(u_check.u_capture.u_word_stage)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_flag_strobe)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_assembly)
     `BAE_SCRAMBLE_AT(u_check.u_framer.u_send_strobe)

@@ -42,7 +42,7 @@ module bae_capture_tb;
       .config_i          (config_value),
       .seq_next_i        (seq_next),
       .deskew_i          (deskew_driven),
-      .bank_i            (bank),
+      .calib_i           ({bank[1].calib, bank[0].calib}),
       .lane_status_o     (lane_status),
       .operand_o         (operand),
       .frame_lane_error_o(frame_lane_error),
@@ -473,8 +473,10 @@ module bae_capture_tb;
     reset_at_edge   = reset_hold;
   endtask
 
-  // One flipped copy of a stage control group. The group reloads at the next
-  // edge, so the flip is outvoted for one cycle and flagged in that cycle.
+  // One flipped copy of a triplicated group. A stage control group reloads
+  // at the next edge, and a group clocked on change opens the gate of the
+  // flipped copy, so either way the flip is outvoted for one cycle and
+  // flagged in that cycle.
   `define BAE_FLIP(group, copy, position) \
     case (copy) \
       0: dut.group.g_copy[0].u_copy.q_q[(position) % $bits(dut.group.q_o)] ^= 1'b1; \
@@ -488,20 +490,12 @@ module bae_capture_tb;
     int unsigned position;
     copy = random_below(3);
     position = random_below(32);
-    group = random_below(12);
+    group = random_below(4);
     case (group)
-      0: `BAE_FLIP(u_word_select, copy, position)
-      1: `BAE_FLIP(u_word_first, copy, position)
-      2: `BAE_FLIP(u_operand_strobe, copy, position)
-      3: `BAE_FLIP(g_operand[0].u_gate_enable, copy, position)
-      4: `BAE_FLIP(g_word[0].u_gate_enable, copy, position)
-      5: `BAE_FLIP(g_word[1].u_gate_enable, copy, position)
-      6: `BAE_FLIP(g_word[2].u_gate_enable, copy, position)
-      7: `BAE_FLIP(g_word[3].u_gate_enable, copy, position)
-      8: `BAE_FLIP(g_word[4].u_gate_enable, copy, position)
-      9: `BAE_FLIP(g_word[5].u_gate_enable, copy, position)
-      10: `BAE_FLIP(g_word[6].u_gate_enable, copy, position)
-      default: `BAE_FLIP(g_word[7].u_gate_enable, copy, position)
+      0: `BAE_FLIP(u_word_stage, copy, position)
+      1: `BAE_FLIP(u_lane_check, copy, position)
+      2: `BAE_FLIP(g_lane[0].u_lane.u_lock, copy, position)
+      default: `BAE_FLIP(g_lane[0].u_lane.u_word, copy, position)
     endcase
     upset_expected = 1;
     flips++;
