@@ -34,7 +34,7 @@ test does not pass yet is also listed under known issues in the README.
        and three rotating entries let frame F+3 overwrite F while F is still being sent.
      - critical
      - The framer's delay derives from one latency constant. Frames wait in a buffer and leave
-       through an output shift register, word 0 at phase 5.
+       through an output register, word 0 at phase 5.
      - Latency measured on every frame by the link monitor and the model in every top-level case;
        cases ``latency_offsets``, ``resync``, ``fast_reset``; latency assertion in the framer;
        proof ``latency`` in ``make formal``

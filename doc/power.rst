@@ -107,11 +107,20 @@ parameter is set only on wide registers that hold most of the time.
      - Pending effects, effects and invalid flag
      - 5, 5
      - Commands and invalid words
+   * - Input capture
+     - Lock state of a lane (state, offset, hunt run, skip flag, bad-header and bad-frame counts,
+       frame-bad flag), one group per lane
+     - 19, 19
+     - Hunting, bad headers, bad frames
+   * - Input capture
+     - Sampled lane enables and good flags
+     - 2, 6
+     - Lane errors, lane enable writes, lock losses
 
 The decoder's lock, word count and reset count used to be three registers, and its strobes three
-more. Each set is now one group, so that every gate serves several flops. The sequencer, input
-capture and the stage controls are unchanged. The stage controls change in most cycles, and the
-sequencer keeps plain copies so that its recovery proof needs no model of the gate latches.
+more. Each set is now one group, so that every gate serves several flops. The sequencer and the
+stage controls keep plain copies. The stage controls change in most cycles, and the sequencer keeps
+plain copies so that its recovery proof needs no model of the gate latches.
 
 The gated copies take their reset value from the asynchronous reset alone, because the gates stay
 closed while the reset is asserted. A simulation must therefore give the reset a falling edge after
@@ -249,3 +258,89 @@ copies of the sequencer, the stage controls and the lane state still reload in e
 most of the 1.84 mW of copy flop clock power that is left. The stage controls change in most
 cycles, so gating them would save little, and the sequencer would need its recovery proof to model
 the gate latches first.
+
+Input capture and framer
+========================
+
+After the held registers, input capture and the framer still clocked most of their flops in every
+cycle. Four changes cut that, and each keeps every output word and the latency of 40 cycles exactly
+as before.
+
+The framer's output shift register took the frame due next at the send decision and then shifted
+it by one word in every cycle while the frame was sent. It is now an output register that loads
+once per frame, behind the gate of the send strobe, and the voted word count picks the word that
+goes to the link. The load multiplexers and load select groups are gone, and the three buffer
+entries decode their gate enables from the voted write strobe and pointer instead of keeping a
+group each.
+
+Input capture had one triplicated group for each select and gate enable: the 16 calibration select
+lines, the first-word flag, the operand strobe, and the gate enables of the eight capture slots and
+of each lane's operands (12 groups of 27 bits in the small build, 14 of 29 in the large). A single
+group of 6 bits now holds the valid bit, bank and step of the word stage and the operand strobe,
+and the lines and enables are decoded from its voter (Stage control document, section Groups of
+input capture and framer).
+
+The lock state of each lane and the sampled lane enables and good flags hold while the lanes are
+locked and clean, so both are now clocked on change (section Held registers clocked on change).
+Of the lane state only the word count, which moves in every cycle, still reloads its copies at
+every edge.
+
+The deskew delay of a lane (32 flops) loads only while the lane is deskewed and in the cycle
+before each phase 0, behind a clock gate whose enable comes from the sequencer's voted deskew and
+next view. A deskew changes only at phase 0, so the delay holds the previous aligned word whenever
+it is selected, and an assertion in input capture checks this. The clean lane of the small build's
+power run is never deskewed, so its delay loads once per frame.
+
+Input capture also takes only the calibration shifts of the two banks (``bae_bank_calib_t``)
+instead of both whole banks. This saves no power, but the unit's ports in the small build fall
+from 2,281 to 293 pins.
+
+The table gives ``make power-small`` on the RTL before and after these changes, each on its own
+``make synth-small`` netlist, with the activity of the Results section. Clock and data are split as
+there.
+
+.. list-table:: Power of input capture and framer, small build (mW)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Unit
+     - Before
+     - Clock
+     - Data
+     - After
+     - Clock
+     - Data
+   * - Input capture
+     - 1.522
+     - 1.126
+     - 0.395
+     - 0.970
+     - 0.599
+     - 0.370
+   * - Output framer
+     - 0.828
+     - 0.640
+     - 0.188
+     - 0.422
+     - 0.257
+     - 0.165
+   * - Whole block
+     - 9.309
+     - 4.651
+     - 4.644
+     - 8.327
+     - 3.741
+     - 4.572
+
+The small build drops from 9.309 to 8.327 mW and still misses its target of 8 mW. Input capture
+saves 0.552 mW and the framer 0.406 mW, most of it clock power, and the copy flops of the whole
+block draw 1.552 mW where they drew 2.076 mW. The model checked both runs bit for bit, with a
+latency of 40 cycles on every frame. The other units moved by at most 0.021 mW between the two
+netlists, although their RTL did not change.
+
+``make synth-small`` gave 71,467 cells and 8,598 flops after the change, against 70,920 cells and
+8,682 flops before it. Input capture went from 2,131 cells and 529 flops to 1,763 and 466, and the
+framer from 1,694 cells and 466 flops to 1,556 and 445. The weight store and the dense layer came
+out 1,049 cells larger in the second run with the same RTL. The copy check found 348 copies, 210
+of them gated, where it found 417 and 204. The large build was neither synthesized nor measured
+with these changes.

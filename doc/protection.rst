@@ -31,10 +31,10 @@ netlist and fails if any group is short.
      -
      -
    * - Input capture
-     - Per lane: lock state, offset, hunt run, word count, skip flag, bad-header and bad-frame
-       counts, frame-bad flag. Per frame: sampled lane enables and good flags. Stage controls:
-       calibration shift select, first-word strobe, operand load strobe, and the gate enable of
-       every capture slot and of every lane's operand register.
+     - Per lane: word count, and lock state, offset, hunt run, skip flag, bad-header and
+       bad-frame counts and frame-bad flag as one group (g). Per frame: sampled lane enables and
+       good flags as one group (g). Stage controls: valid bit, bank and step of the word stage and
+       the operand load strobe, as one group.
      -
      - Raw and previous raw word, aligned word, deskew delay word, capture slots, operand register,
        frame lane-error flag
@@ -57,10 +57,9 @@ netlist and fails if any group is short.
        is built only with assertions on.
    * - Output framer
      - Buffer pointer, sending flag, word count, frame counter (g). Stage controls: lane-error flag
-       strobe, assembly slot, write, bank and frame-zero flag, send strobe, shift register load
-       selects, and the gate enable of every buffer entry and of the shift register.
+       strobe, assembly slot, write, bank and frame-zero flag, send strobe.
      -
-     - Frame lane-error flag, frame buffer, output shift register
+     - Frame lane-error flag, frame buffer, output register
    * - I2C target
      - Filtered line state (g), bit and byte state (state, shift register, bit count, pointer,
        ACK) (g), register file (lane enables, sticky flags, counters and snapshots) (g)
@@ -115,8 +114,9 @@ extra and missed edges and flips in both clock phases, and the proofs ``tmr_reg.
 ``2`` and ``tmr_reg.gate0`` to ``2`` of ``make formal`` cover a free copy and a free gate enable.
 
 The gated registers clear through their asynchronous reset alone, like the weight copies, so the
-reset must fall after time zero in simulation as well. The unit testbenches of the I2C target and
-the fast-command decoder check the gated copies right after the first reset, and the I2C testbench
+reset must fall after time zero in simulation as well. The unit testbenches of the I2C target,
+the fast-command decoder and input capture check the gated copies right after the first reset
+(input capture through the lane status it compares in every cycle), and the I2C testbench
 and the top-level case ``reset_values`` then read every register, ``UPSETS`` included.
 
 Upset injection

@@ -60,8 +60,9 @@ more loads is split into several groups with the same input, each placed beside 
 example, the dense layer of the large build has one group per latent row, each driving the 72
 weight multiplexers of that row, while in the small build one group drives the 12 multiplexers of
 each of its eight rows. The conv layer has one group per set of about a dozen multiplier slots for
-the operand isolation. A clock gate drives at most 256 flops, and each gate's enable comes from a
-voter of its own.
+the operand isolation. A clock gate drives at most 256 flops. In the MAC array each gate's enable
+comes from a voter of its own, while input capture and the framer decode their few gate enables
+from the voted value of a stage group (next section).
 
 Because a group is reloaded every cycle from the sequencer's next view and not from its own voted
 output, a flipped copy is overwritten at the next clock edge. Its voter masks the flip in the cycle
@@ -73,49 +74,37 @@ Groups of input capture and framer
 ==================================
 
 The groups below sit in ``bae_input_capture`` and ``bae_framer``, next to the logic they drive.
-Each is one ``bae_tmr_reg``, and its instance path names the unit, the stage and the group. For
-example, ``u_input_capture.g_word[3].u_gate_enable`` holds the clock gate enable of capture slot
-3, and ``u_framer.g_shift_select[1].u_load_select`` holds the load select of the upper half of
-the output shift register. The start of a stage is given in cycles after its frame's phase 0,
-and the loads are those of one bit, counted in the RTL for the large and the small build.
+Each is one ``bae_tmr_reg``, and its instance path names the unit and the stage (for example
+``u_input_capture.u_word_stage``). These units have few clock gates and small selects, so a group
+holds the stage's valid bit, bank and step or a strobe, and the select lines and gate enables are
+decoded from its voted value. A flipped copy is outvoted before the decode, as in any other group.
+The start of a stage is given in cycles after its frame's phase 0.
 
 .. list-table:: Input capture
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 24 8 34 34
 
    * - Group
      - Bits
      - Decoded from the view
-     - Loads of one bit (large / small)
-   * - ``u_word_select``
-     - 16
-     - One line per bank and step of the word stage (start 0)
-     - 18 / 6 inputs of the calibration shift multiplexers
-   * - ``u_word_first``
-     - 1
-     - Step 0 of the word stage
-     - 6 / 2 header check multiplexers
-   * - ``g_word[w].u_gate_enable``, *w* = 0 to 7
-     - 1
-     - Step *w* of the word stage, frame valid
-     - Clock gate of capture slot *w*, 48 / 16 flops
-   * - ``u_operand_strobe``
-     - 1
-     - Step 0 of the operand load (start 8), frame valid
-     - 3 / 1 lane-error events and the enable of the frame's lane-error flag
-   * - ``g_operand[l].u_gate_enable``, one per lane
-     - 1
-     - As ``u_operand_strobe``
-     - Clock gate of the operands of lane *l*, 128 flops
+     - Drives, after the voter
+   * - ``u_word_stage``
+     - 6
+     - Valid bit, bank and step of the word stage (start 0), and step 0 of the operand load
+       (start 8) with its frame valid
+     - The 16 select lines of the calibration shifts (bank and step), the first-word flag of the
+       header check, the clock gates of the eight capture slots (valid and step), and the operand
+       strobe, which enables the clock gate of each lane's operands, the lane-error events and the
+       frame's lane-error flag
 
 .. list-table:: Output framer
    :header-rows: 1
-   :widths: 28 8 32 32
+   :widths: 24 8 34 34
 
    * - Group
      - Bits
      - Decoded from the view
-     - Loads of one bit (large / small)
+     - Drives, after the voter
    * - ``u_flag_strobe``
      - 1
      - Step 0 of the lane-error flag capture (start 16), frame valid
@@ -123,35 +112,30 @@ and the loads are those of one bit, counted in the RTL for the large and the sma
    * - ``u_assembly``
      - 4
      - Slot (step 0), write (step 0 and valid), bank and frame-zero flag of the assembly (start 23)
-     - Buffer pointer, the 16 multiplexers of the frame counter for write and for frame-zero,
-       header bank bit
-   * - ``g_entry[i].u_gate_enable``, *i* = 0 to 2
-     - 1
-     - Write of the assembly, and buffer pointer *i* in the next cycle
-     - Clock gate of buffer entry *i*, 160 / 96 flops
+     - Buffer pointer, the clock gates of the three buffer entries (write and the voted pointer),
+       the 16 multiplexers of the frame counter for write and for frame-zero, header bank bit
    * - ``u_send_strobe``
      - 1
      - Step 0 of the send decision (start 44), frame valid
-     - Start of the word counter, together with ``seq.run``
-   * - ``g_shift_select[g].u_load_select``, 2 / 1 groups
-     - 1
-     - As ``u_send_strobe``
-     - 80 / 96 load multiplexers of the output shift register
-   * - ``u_shift_gate_enable``
-     - 1
-     - Send decision, or a frame being sent and not in its last word
-     - Clock gate of the output shift register, 160 / 96 flops
+     - Start of the word counter, together with ``seq.run``, and the clock gate of the output
+       register
 
-In the large build input capture holds 14 groups (29 bits) and the framer 9 groups (12 bits). In
-the small build they hold 12 groups (27 bits) and 8 groups (11 bits). The calibration shift is
-picked by an AND-OR of the 16 select lines, and the operand register is split into one gated
-group per lane, so no gate drives more than 160 flops.
+Input capture holds one group of 6 bits and the framer three groups of 6 bits in both builds. No
+gate of these units drives more than 160 flops: a capture slot has 48 / 16 flops (large / small),
+the operands of a lane 128, and a buffer entry and the output register 160 / 96 each.
+
+The deskew delay of each lane in input capture has a clock gate as well, but its enable is not a
+stage control. It is taken straight from the sequencer's voted deskew of the lane and the phase of
+its next view: the delay loads while the lane is deskewed and in the cycle before every phase 0.
+A deskew changes only at phase 0, so the delay always holds the previous aligned word when the
+deskew selects it.
 
 The framer starts a frame when the send strobe is set, ``seq.run`` of the current view is 1, and
 the previous frame is in its last word or done. ``seq.run`` comes from the sequencer's voted state
-in the same cycle and drives this one gate only. The shift register's gate enable and load selects
-do not wait for it. At a send decision that ``seq.run`` stops, the register loads the entry, but
-no frame is started and the link stays idle.
+in the same cycle and drives this one gate only. The output register's gate does not wait for it.
+At a send decision that ``seq.run`` stops, the register loads the entry, but no frame is started
+and the link stays idle. While a frame is sent, the voted word count picks the word of the output
+register that goes to the link.
 
 Reset
 =====
@@ -170,7 +154,7 @@ fast-command decoder and the formal simulations do this, with the RTL assertions
 until the reset is asserted. Flops whose value must be known as soon as reset ends are reset
 directly and sit behind no gate. The link output is the idle word while the framer's voted
 ``sending_q`` is 0, so ``link_word_o``, ``link_sof_o`` and ``link_valid_o`` are known from the
-first cycle after reset, whatever the output shift register, which has no reset, holds.
+first cycle after reset, whatever the output register, which has no reset, holds.
 
 Cases at the edges
 ==================
