@@ -334,9 +334,9 @@ there.
 
 The small build drops from 9.309 to 8.327 mW and still misses its target of 8 mW. Input capture
 saves 0.552 mW and the framer 0.406 mW, most of it clock power, and the copy flops of the whole
-block draw 1.552 mW where they drew 2.076 mW. The model checked both runs bit for bit, with a
-latency of 40 cycles on every frame. The other units moved by at most 0.021 mW between the two
-netlists, although their RTL did not change.
+block draw 1.552 mW where they drew 2.076 mW. The model checked both runs bit for bit over 1,100
+frames, and the 1,098 frames with a good lane had a latency of 40 cycles. The other units moved by
+at most 0.021 mW between the two netlists, although their RTL did not change.
 
 ``make synth-small`` gave 71,467 cells and 8,598 flops after the change, against 70,920 cells and
 8,682 flops before it. Input capture went from 2,131 cells and 529 flops to 1,763 and 466, and the
