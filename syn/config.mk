@@ -48,16 +48,11 @@ endif
 # Layout
 # The power ring needs a core of at least 100 um, more than the smallest
 # units fill at the target utilization.
-# Input capture takes both whole weight banks at its ports and reads only the
-# calibration shifts. Its 2,300 pins need a die edge of about 550 um.
 # The MAC array's weight multiplexers congest the router at 40%, so it is
 # placed at 25%.
 ifneq ($(filter $(BAE_UNIT),bae_reset_sync bae_fcmd_decoder),)
   export DIE_AREA = 0 0 160 160
   export CORE_AREA = 20 20 140 140
-else ifeq ($(BAE_UNIT),bae_input_capture)
-  export DIE_AREA = 0 0 600 600
-  export CORE_AREA = 20 20 580 580
 else ifeq ($(BAE_UNIT),bae_mac_array)
   export CORE_UTILIZATION ?= 25
 else
