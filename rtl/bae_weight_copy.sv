@@ -5,20 +5,20 @@
 `include "bae_assert.svh"
 
 (* keep_hierarchy *)
-module bae_weight_copy
-  import bae_pkg::*;
-#(
-    parameter bae_item_t [ITEMS_PER_SEGMENT-1:0] ITEM_MASK = '1
+module bae_weight_copy #(
+    parameter int unsigned ITEM_W = bae_pkg::ITEM_W,
+    parameter int unsigned ITEM_COUNT = bae_pkg::ITEMS_PER_SEGMENT,
+    parameter logic [ITEM_COUNT-1:0][ITEM_W-1:0] ITEM_MASK = '1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              enable_i,
-    input  bae_item_t [ITEMS_PER_SEGMENT-1:0] d_i,
-    output bae_item_t [ITEMS_PER_SEGMENT-1:0] q_o
+    input  logic [ITEM_COUNT-1:0][ITEM_W-1:0] d_i,
+    output logic [ITEM_COUNT-1:0][ITEM_W-1:0] q_o
 );
 
   logic                              gated_clock;
-  bae_item_t [ITEMS_PER_SEGMENT-1:0] item_q;
+  logic [ITEM_COUNT-1:0][ITEM_W-1:0] item_q;
 
   bae_clock_gate u_gate (
       .clk_i   (clk_i),

@@ -2,27 +2,28 @@
 // a clock gate of its own, read through a majority voter. The segment is
 // clocked when one of its items is written or when the scrubber visits it
 // while any copy disagrees, and every copy then loads the voted items with the
-// written item replaced. ITEM_MASK gives the bits that each item stores.
+// written item replaced. ITEM_MASK gives the bits that each item stores, and
+// the item width and count default to those of the weight store.
 `include "bae_assert.svh"
 
-module bae_weight_segment
-  import bae_pkg::*;
-#(
-    parameter bae_item_t [ITEMS_PER_SEGMENT-1:0] ITEM_MASK = '1
+module bae_weight_segment #(
+    parameter int unsigned ITEM_W = bae_pkg::ITEM_W,
+    parameter int unsigned ITEM_COUNT = bae_pkg::ITEMS_PER_SEGMENT,
+    parameter logic [ITEM_COUNT-1:0][ITEM_W-1:0] ITEM_MASK = '1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    input  logic      [ITEMS_PER_SEGMENT-1:0] write_i,
-    input  bae_item_t                         write_data_i,
+    input  logic [ITEM_COUNT-1:0]             write_i,
+    input  logic [    ITEM_W-1:0]             write_data_i,
     input  logic                              scrub_i,
-    output bae_item_t [ITEMS_PER_SEGMENT-1:0] voted_o,
+    output logic [ITEM_COUNT-1:0][ITEM_W-1:0] voted_o,
     output logic                              upset_o
 );
 
   localparam int unsigned COPIES = 3;
 
-  bae_item_t [ITEMS_PER_SEGMENT-1:0] copy_q       [COPIES];
-  bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_d;
+  logic [ITEM_COUNT-1:0][ITEM_W-1:0] copy_q       [COPIES];
+  logic [ITEM_COUNT-1:0][ITEM_W-1:0] segment_d;
   logic                              mismatch;
   logic                              clock_enable;
 
@@ -31,7 +32,7 @@ module bae_weight_segment
   assign mismatch = |((copy_q[0] ^ copy_q[1]) | (copy_q[1] ^ copy_q[2]));
 
   // Write select
-  for (genvar i = 0; i < ITEMS_PER_SEGMENT; i++) begin : g_item
+  for (genvar i = 0; i < ITEM_COUNT; i++) begin : g_item
     assign segment_d[i] = write_i[i] ? write_data_i : voted_o[i];
   end
 
@@ -42,7 +43,9 @@ module bae_weight_segment
   // Copies
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     bae_weight_copy #(
-        .ITEM_MASK(ITEM_MASK)
+        .ITEM_W    (ITEM_W),
+        .ITEM_COUNT(ITEM_COUNT),
+        .ITEM_MASK (ITEM_MASK)
     ) u_copy (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
