@@ -1,0 +1,170 @@
+// Two classifier banks of byte items, each cut into scrub segments of three
+// voted copies built from the weight store's segment. The scrubber visits
+// segment i of both banks in cycle i mod 32, so a flipped copy is rewritten
+// with the voted value within 32 cycles. Writes arrive already checked
+// against the banks in use by the register file.
+`include "bae_assert.svh"
+
+module bae_tree_store
+  import bae_classifier_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  bae_tree_write_t             tree_write_i,
+    input  logic                        read_bank_i,
+    input  bae_tree_item_t              read_item_i,
+    output logic            [      7:0] read_data_o,
+    output bae_tree_bank_t  [BANKS-1:0] bank_o,
+    output logic                        upset_o
+);
+
+  localparam int unsigned ITEM_W = 8;
+  localparam int unsigned SEGMENT_ITEMS = ITEMS_PER_SCRUB_SEGMENT;
+  localparam int unsigned SLOTS = SCRUB_SEGMENTS * SEGMENT_ITEMS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned DECODE_W = BANK_ITEM_ADDR_W / 2;
+  localparam int unsigned DECODE_LINES = 2 ** DECODE_W;
+
+  typedef logic [ITEM_W-1:0] item_t;
+  typedef item_t [SEGMENT_ITEMS-1:0] segment_items_t;
+
+  logic  [SCRUB_SEGMENT_W-1:0]                     scrub_segment;
+  logic  [ SCRUB_SEGMENTS-1:0]                     scrub_visit;
+  logic                                            pointer_upset;
+  logic  [          BANKS-1:0]                     bank_written;
+  logic  [   DECODE_LINES-1:0]                     write_row;
+  logic  [   DECODE_LINES-1:0]                     write_column;
+  item_t [          BANKS-1:0][         SLOTS-1:0] voted;
+  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0] segment_upset;
+
+  // Bits stored by the items of the segment starting at first_item
+  function automatic segment_items_t segment_mask(input int unsigned first_item);
+    for (int i = 0; i < SEGMENT_ITEMS; i++) begin
+      if (first_item + i < BANK_ITEMS) begin
+        segment_mask[i] = item_t'((1 << item_width(first_item + i)) - 1);
+      end else begin
+        segment_mask[i] = '0;
+      end
+    end
+  endfunction
+
+  // Scrub pointer
+  bae_tmr_reg #(
+      .WIDTH(SCRUB_SEGMENT_W)
+  ) u_scrub_pointer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (scrub_segment + SCRUB_SEGMENT_W'(1)),
+      .q_o       (scrub_segment),
+      .mismatch_o(pointer_upset)
+  );
+
+  always_comb begin
+    scrub_visit = '0;
+    scrub_visit[scrub_segment] = 1'b1;
+  end
+
+  // Write address predecode
+  always_comb begin
+    write_row = '0;
+    write_row[tree_write_i.item[BANK_ITEM_ADDR_W-1:DECODE_W]] = 1'b1;
+
+    write_column = '0;
+    write_column[tree_write_i.item[DECODE_W-1:0]] = 1'b1;
+
+    for (int b = 0; b < BANKS; b++) begin
+      bank_written[b] = tree_write_i.valid && (tree_write_i.bank == 1'(b));
+    end
+  end
+
+  // Segments
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment
+      localparam int unsigned FIRST_ITEM = s * SEGMENT_ITEMS;
+
+      logic [SEGMENT_ITEMS-1:0] item_written;
+
+      // Write decode
+      for (genvar i = 0; i < SEGMENT_ITEMS; i++) begin : g_item
+        localparam int unsigned ITEM = FIRST_ITEM + i;
+
+        if (ITEM < BANK_ITEMS) begin : g_decode
+          assign item_written[i] = bank_written[b] && write_row[ITEM/DECODE_LINES]
+                                && write_column[ITEM%DECODE_LINES];
+        end else begin : g_pad
+          assign item_written[i] = 1'b0;
+        end
+      end
+
+      bae_weight_segment #(
+          .ITEM_W    (ITEM_W),
+          .ITEM_COUNT(SEGMENT_ITEMS),
+          .ITEM_MASK (segment_mask(FIRST_ITEM))
+      ) u_segment (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .write_i     (item_written),
+          .write_data_i(tree_write_i.data),
+          .scrub_i     (scrub_visit[s]),
+          .voted_o     (voted[b][FIRST_ITEM+:SEGMENT_ITEMS]),
+          .upset_o     (segment_upset[b][s])
+      );
+    end
+  end
+
+  // Corrections
+  assign upset_o = |segment_upset || pointer_upset;
+
+  // Readback
+  always_comb begin
+    read_data_o = '0;
+    if (read_item_i < BANK_ITEM_ADDR_W'(BANK_ITEMS)) begin
+      read_data_o = voted[read_bank_i][read_item_i[SLOT_W-1:0]];
+    end
+  end
+
+  // Bank contents in datapath layout
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int t = 0; t < TREES; t++) begin
+        for (int n = 0; n < NODES; n++) begin
+          bank_o[b].tree[t].node[n].index = voted[b][item_node_index(t, n)][INDEX_W-1:0];
+          bank_o[b].tree[t].node[n].threshold = voted[b][item_node_threshold(t, n)];
+        end
+
+        for (int l = 0; l < LEAVES; l++) begin
+          bank_o[b].tree[t].leaf[l] = voted[b][item_leaf(t, l)];
+        end
+      end
+
+      bank_o[b].bias = {voted[b][ITEM_BIAS_HIGH], voted[b][ITEM_BIAS_LOW]};
+      bank_o[b].threshold = {voted[b][ITEM_THRESHOLD_HIGH], voted[b][ITEM_THRESHOLD_LOW]};
+    end
+  end
+
+  // Assertions
+`ifdef BAE_ASSERTIONS_ON
+  logic [BANKS-1:0][SCRUB_SEGMENTS-1:0] segment_written;
+  logic                                 write_mapped;
+  logic [      7:0]                     read_stored;
+
+  assign write_mapped = tree_write_i.item < BANK_ITEM_ADDR_W'(BANK_ITEMS);
+  assign read_stored  = 8'((1 << item_width(int'(read_item_i))) - 1);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_written
+    for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment_written
+      assign segment_written[b][s] = |g_bank[b].g_segment[s].item_written;
+    end
+  end
+`endif
+
+  `BAE_ASSERT_INIT(SegmentsHoldBank, SLOTS >= BANK_ITEMS)
+  `BAE_ASSERT_INIT(PredecodeCoversAddress, 2 * DECODE_W == BANK_ITEM_ADDR_W)
+  `BAE_ASSERT(WriteHitsOneSegment, $onehot0(segment_written), clk_i, rst_ni)
+  `BAE_ASSERT(WriteReachesItem, tree_write_i.valid && write_mapped |-> |segment_written, clk_i,
+              rst_ni)
+  `BAE_ASSERT(ReadbackStoredBits, (read_data_o & ~read_stored) == '0, clk_i, rst_ni)
+  `BAE_ASSERT(PointerSteps, 1'b1 |=> scrub_segment == SCRUB_SEGMENT_W'($past(scrub_segment) + 1),
+              clk_i, rst_ni)
+
+endmodule
