@@ -1,6 +1,9 @@
 // Trigger classifier build parameters, formats, item map, registers and unit interfaces
 package bae_classifier_pkg;
 
+  // Not every unit or build uses every constant of the package
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build selection, matching the autoencoder build whose link it reads
 `ifdef BAE_SMALL
   localparam int unsigned TREES = 16;
@@ -224,5 +227,7 @@ package bae_classifier_pkg;
     end
     return 8;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
