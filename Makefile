@@ -39,6 +39,8 @@ elab:
 # test-top, test-long, coverage)
 include dv/coverage/coverage.mk
 include dv/tests.mk
+include dv/classifier/tests.mk
+test: test-classifier
 include $(wildcard dv/unit/*/unit.mk)
 $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_TARGET_RULE,$(unit))))
 

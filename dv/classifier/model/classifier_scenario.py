@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+"""Writes the scenario file of one classifier case for one build."""
+
+import argparse
+import importlib.util
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1] / "model"))
+import bae_model  # noqa: E402
+import classifier_model as model  # noqa: E402
+import scenario as encoder_scenario  # noqa: E402
+
+# Autoencoder link frames start here, after the first preload
+FIRST_FRAME_CYCLE = 8
+
+CaseError = encoder_scenario.CaseError
+
+
+class Case(encoder_scenario.Case):
+    """A classifier case: link words by cycle, both banks and register accesses.
+
+    The autoencoder's case gives the I2C transfer timing, resets and the
+    shower-like frames, and its model encodes them into latents."""
+
+    def __init__(self, build_name, seed, name="case"):
+        super().__init__(build_name, seed, name)
+        self.shape = model.Shape(build_name)
+        self.link = {}
+        self.idle_words = {}
+        self.banks = [model.Bank(self.shape), model.Bank(self.shape)]
+        self.encoder_views = {}
+        self.link_end = 0
+
+    # Latents
+
+    def encoder_view(self, bank=0, calib_range=(0, 3)):
+        """Autoencoder weights of one bank, drawn once from a few shower frames."""
+        if bank not in self.encoder_views:
+            saved = self.items
+            self.items = {}
+            samples = self.shower_frames(32)
+            self.random_bank(bank, calib_range=calib_range, frames=samples)
+            values = np.zeros(self.build.items, dtype=np.int64)
+            for (_, item), value in self.items.items():
+                values[item] = value
+            self.items = saved
+            self.encoder_views[bank] = bae_model.BankView(self.build, values)
+        return self.encoder_views[bank]
+
+    def shower_latents(self, count, bank=0):
+        """Latents of shower-like frames through the autoencoder's model."""
+        view = self.encoder_view(bank)
+        return [bae_model.encode(self.build, view, frame) for frame in self.shower_frames(count)]
+
+    def uniform_latents(self, count):
+        return [self.random.integers(-128, 128, self.shape.features) for _ in range(count)]
+
+    # Link words
+
+    def frame_words(self, latents, bank=0, lane_error=0, counter=0):
+        bits = bae_model.frame_string(self.build, bank, lane_error, counter & 0xFFFF, latents)
+        return bae_model.frame_words(self.build, bits)
+
+    def drive(self, cycle, word, sof=0, valid=1):
+        """One link cycle; a cycle driven twice is an error in the case."""
+        if cycle in self.link or cycle in self.idle_words:
+            raise CaseError(f"link cycle {cycle} driven twice")
+        word &= self.shape.word_mask
+        if valid:
+            self.link[cycle] = (int(sof), word)
+        else:
+            self.idle_words[cycle] = (int(sof), word)
+        self.link_end = max(self.link_end, cycle + 1)
+
+    def send(self, cycle, words, sofs=None):
+        """Words in consecutive cycles from cycle, the first with start of frame."""
+        for index, word in enumerate(words):
+            sof = (index == 0) if sofs is None else sofs[index]
+            self.drive(cycle + index, word, sof)
+        return cycle + len(words)
+
+    def send_frames(self, cycle, latents_list, bank=0, gap=0, counter=0, lane_error=0):
+        """Frames back to back (gap 0) or gap idle cycles apart; returns the next free cycle."""
+        for index, latents in enumerate(latents_list):
+            banks = bank if isinstance(bank, (list, tuple)) else [bank] * len(latents_list)
+            words = self.frame_words(latents, banks[index], lane_error, counter + index)
+            cycle = self.send(cycle, words) + gap
+        return cycle
+
+    # Banks
+
+    def random_trees(self, bank, samples, trigger_fraction=0.3, index_limit=None):
+        """Random trees whose thresholds come from the sample latents, so that paths vary."""
+        self.banks[bank].randomize(self.random, samples, trigger_fraction, index_limit)
+
+    def render_banks(self):
+        lines = []
+        for bank_index, bank in enumerate(self.banks):
+            for item, value in enumerate(bank.items()):
+                if value:
+                    lines.append(f"preload {bank_index} {item} 0x{value:02x}")
+        return lines
+
+    # Traffic
+
+    def traffic_end(self):
+        return self.link_end + model.LATENCY + 16
+
+    def render(self):
+        cycles = self.cycles
+        if cycles is None:
+            last_event = max([cycle for cycle, _, _ in self.events] + [self.i2c_free, 0])
+            cycles = max(self.traffic_end(), last_event + 200)
+        lines = [f"# {self.name}, {self.shape.name} build, seed {self.seed}",
+                 f"build {self.shape.name}",
+                 f"cycles {cycles}",
+                 "i2c_timing " + " ".join(str(value) for value in self.i2c_timing)]
+        lines += self.render_banks()
+        width = self.shape.word_digits
+        for cycle in sorted(set(self.link) | set(self.idle_words)):
+            if cycle in self.link:
+                sof, word = self.link[cycle]
+                lines.append(f"link {cycle} 1 {sof} {word:0{width}x}")
+            else:
+                sof, word = self.idle_words[cycle]
+                lines.append(f"link {cycle} 0 {sof} {word:0{width}x}")
+        for cycle, kind, fields in sorted(self.events, key=lambda entry: entry[0]):
+            lines.append(" ".join(["event", str(cycle), kind] + fields))
+        for cycle, kind, fields in sorted(self.expectations, key=lambda entry: entry[0]):
+            lines.append(" ".join(["expect", str(cycle), kind] + fields))
+        return "\n".join(lines) + "\n"
+
+
+def load_case(path):
+    path = Path(path)
+    spec = importlib.util.spec_from_file_location(f"classifier_case_{path.stem}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def builds_of(module):
+    return tuple(getattr(module, "BUILDS", ("large", "small")))
+
+
+def print_runs(paths):
+    """Prints build/case for every build of every case; a case that cannot be loaded runs in both."""
+    for path in paths:
+        try:
+            builds = builds_of(load_case(path))
+        except Exception:
+            builds = tuple(model.SHAPES)
+        for build_name in builds:
+            print(f"{build_name}/{Path(path).stem}")
+    return 0
+
+
+def main(arguments=None):
+    arguments = sys.argv[1:] if arguments is None else arguments
+    if arguments[:1] == ["--runs"]:
+        return print_runs(arguments[1:])
+
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case description (dv/tests/cases/classifier/NAME.py)")
+    parser.add_argument("build", choices=list(model.SHAPES))
+    parser.add_argument("output", help="scenario file to write")
+    options = parser.parse_args(arguments)
+
+    module = load_case(options.case)
+    if options.build not in builds_of(module):
+        print(f"classifier_scenario: {options.case} does not run in the {options.build} build")
+        return 1
+    case = Case(options.build, module.SEED, Path(options.case).stem)
+    try:
+        module.build(case)
+    except CaseError as error:
+        print(f"classifier_scenario: {Path(options.case).stem}: {error}")
+        return 1
+    output = Path(options.output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text(case.render())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
