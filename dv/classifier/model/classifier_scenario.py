@@ -98,6 +98,27 @@ class Case(encoder_scenario.Case):
         """Random trees whose thresholds come from the sample latents, so that paths vary."""
         self.banks[bank].randomize(self.random, samples, trigger_fraction, index_limit)
 
+    def set_tree(self, bank, tree, indices, thresholds, leaves):
+        for node in range(model.NODES):
+            self.banks[bank].set_node(tree, node, indices[node], thresholds[node])
+        self.banks[bank].set_leaves(tree, leaves)
+
+    def model_raw_score(self, bank, latents):
+        return model.raw_score(self.shape, self.banks[bank].trees(), latents)
+
+    def path_nodes(self, bank, latents):
+        """(index, threshold, feature) of every node on the path of every tree."""
+        trees = self.banks[bank].trees()
+        padded = list(latents) + [0] * (16 - len(latents))
+        nodes = []
+        for tree in range(self.shape.trees):
+            node = 0
+            for _ in range(model.DEPTH):
+                index, threshold = int(trees.index[tree, node]), int(trees.threshold[tree, node])
+                nodes.append((index, threshold, int(padded[index])))
+                node = 2 * node + 1 + int(padded[index] > threshold)
+        return nodes
+
     def render_banks(self):
         lines = []
         for bank_index, bank in enumerate(self.banks):
