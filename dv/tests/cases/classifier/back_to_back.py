@@ -2,7 +2,9 @@
 
 SEED = 5101
 
+ID = 0x0000
 CONTROL = 0x0010
+UNMAPPED = 0x3000
 FRAMES = 0x0020
 TRIGGERS = 0x0024
 
@@ -20,4 +22,8 @@ def build(case):
     cycle = case.send_frames(cycle, latents, bank=banks, counter=0xFFF0)
 
     free = case.read_transfer(max(free, cycle + 40), FRAMES, 4).end
-    case.read_transfer(free, TRIGGERS, 4)
+    free = case.read_transfer(free, TRIGGERS, 4).end
+
+    # Identification and build registers, and two unmapped addresses
+    free = case.read_transfer(free, ID, 8).end
+    case.read_transfer(free, UNMAPPED, 1)

@@ -74,4 +74,5 @@ def build(case):
     free = case.read_transfer(free, STICKY).end
     free = case.write_transfer(free, STICKY, 0x01).end
     free = case.read_transfer(free, STICKY).end
+    free = case.read_transfer(free, BANK_BASE[1] + shape.items - 2, 4).end
     case.send_frames(free, [next(latents) for _ in range(8)], bank=[0, 1] * 4)
