@@ -572,7 +572,7 @@ class Block:
 
 # Scenario and trace files
 
-EVENT_FIELDS = {"i2c_write": None, "i2c_read": 2, "reset": 1, "flip": 4}
+EVENT_FIELDS = {"i2c_write": None, "i2c_read": 2, "i2c_address": 1, "reset": 1, "flip": 4}
 EXPECT_FIELDS = {"fetch": 1, "commit": 1, "refused": 1, "decided": 0, "stray": 0, "upset": 0}
 
 

@@ -92,6 +92,10 @@ class Case(encoder_scenario.Case):
             cycle = self.send(cycle, words) + gap
         return cycle
 
+    def i2c_address(self, cycle, address):
+        """Transfers queued after this one go to another target address."""
+        self.event(cycle, "i2c_address", f"0x{address:02x}")
+
     # Banks
 
     def random_trees(self, bank, samples, trigger_fraction=0.3, index_limit=None):

@@ -318,7 +318,7 @@ module bae_classifier_tb
     split(text, words);
     $display("cycle %0d: %s", (words[0] == "flip") ? cycle : cycle + 1, text);
     case (words[0])
-      "i2c_write", "i2c_read": begin
+      "i2c_write", "i2c_read", "i2c_address": begin
         i2c_requests.push_back(text);
         ->i2c_request;
       end
@@ -337,27 +337,35 @@ module bae_classifier_tb
     endcase
   endtask
 
-  // I2C transfers, one at a time
+  // I2C transfers, one at a time. An i2c_address request sends the
+  // transfers after it to another target address.
   initial begin
     string words[$];
     logic [7:0] data[$];
     logic acks[$];
     string line;
+    logic [6:0] address;
 
+    address = TARGET_ADDRESS;
     forever begin
       while (i2c_requests.size() == 0) @(i2c_request);
       split(i2c_requests.pop_front(), words);
       data = {};
+      acks = {};
 
       case (words[0])
+        "i2c_address": begin
+          expect_words(words, 2);
+          address = 7'(number(words[1]));
+        end
+
         "i2c_write": begin
           for (int i = 2; i < words.size(); i++) data.push_back(8'(hex_number(words[i])));
-          i2c_master.write_registers(TARGET_ADDRESS, 16'(number(words[1])), data, acks);
+          i2c_master.write_registers(address, 16'(number(words[1])), data, acks);
         end
 
         "i2c_read": begin
-          i2c_master.read_registers(TARGET_ADDRESS, 16'(number(words[1])), number(words[2]), data,
-                                    acks);
+          i2c_master.read_registers(address, 16'(number(words[1])), number(words[2]), data, acks);
         end
 
         default: $fatal(1, "scenario: unknown I2C request %s", words[0]);

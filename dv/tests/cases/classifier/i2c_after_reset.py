@@ -31,4 +31,12 @@ def build(case):
     free = case.read_transfer(free, BANK1 + 4).end
     case.reset(free + 10, 3)
     free = case.write_transfer(free + 13, BANK1 + 4, 0x5A, 0x5B).end
-    case.read_transfer(free, BANK1 + 4, 2)
+    free = case.read_transfer(free, BANK1 + 4, 2).end
+
+    # Transfers to the autoencoder's address and to the general call address
+    # are not answered, and leave the registers alone
+    for address in (0x2A, 0x00, 0x2B):
+        case.i2c_address(free, address)
+        free = case.write_transfer(free, CONTROL, 0x00).end
+        free = case.read_transfer(free, ID, 1).end
+    case.read_transfer(free, CONTROL)

@@ -1,5 +1,7 @@
 """rst_ni alone in traffic, with a start of frame in each of the first three cycles after release."""
 
+import itertools
+
 SEED = 5110
 
 CONTROL = 0x0010
@@ -12,7 +14,7 @@ def build(case):
     samples = case.shower_latents(100)
     case.random_trees(0, samples, trigger_fraction=0.5)
     case.random_trees(1, samples, trigger_fraction=0.5)
-    latents = iter(case.shower_latents(600))
+    latents = itertools.cycle(case.shower_latents(600))
     counter = iter(range(0x10000))
 
     def send(cycle, count, bank=0):
@@ -23,12 +25,16 @@ def build(case):
 
     # Reset asserted at a different word of a frame each time, with frames
     # in flight. The frame after release starts in R + 2 (taken), R + 1 or
-    # R (not taken, so the rest of its words are stray).
+    # R (not taken, so the rest of its words are stray), and the counters
+    # are read before the next reset.
     for length, cut, first in ((4, 3, 2), (1, 7, 1), (9, 0, 0), (2, 5, 2)):
         start = cycle + cut
         case.reset(start, length)
         released = start + length
         cycle = send(released + first, 12, bank=first % 2)
+        free = case.read_transfer(cycle, STRAY_WORDS, 1).end
+        free = case.read_transfer(free, FRAMES, 1).end
+        cycle = send(cycle, (free - cycle) // 8 + 2)
 
     # Register state after the last reset, then triggering again
     free = case.read_transfer(cycle, CONTROL).end
