@@ -769,18 +769,19 @@ def main(arguments=None):
     by_cycle = {line.cycle: line for line in trace}
     late = 0
     fields_wrong = 0
-    for cycle, frame in block.decisions:
-        seen = by_cycle.get(cycle)
-        if seen is None:
-            continue
+    compared = [(cycle, frame) for cycle, frame in block.decisions if cycle in by_cycle]
+    for cycle, frame in compared:
+        seen = by_cycle[cycle]
         if not decision_fields(seen.decision)["valid"]:
             late += 1
         elif seen.decision != decision_word(frame.decision):
             fields_wrong += 1
-    triggered = sum(frame.decision["trigger"] for _, frame in block.decisions)
-    errors = sum(frame.decision["error"] for _, frame in block.decisions)
+    triggered = sum(frame.decision["trigger"] for _, frame in compared)
+    errors = sum(frame.decision["error"] for _, frame in compared)
     print(f"classifier_model: {scenario.shape.name} build, {len(trace)} trace lines, "
-          f"{len(block.decisions)} decisions ({triggered} triggers, {errors} errors)")
+          f"{len(compared)} decisions ({triggered} triggers, {errors} errors)")
+    print(f"classifier_model: {len(compared) - late} decisions at {LATENCY} cycles after word 7, "
+          f"{len(compared) - late - fields_wrong} with every field as expected")
 
     failed = False
     if late or fields_wrong:
