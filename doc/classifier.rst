@@ -576,7 +576,7 @@ Recovery
 The receiver and sequencer return from any state of their voted registers. Every encoding of them is
 legal, and the token slots empty in 10 cycles. Counting from cycle 0, the first cycle after the
 arbitrary state, every frame whose start of frame is at the port in cycle 0 or later is decided as
-after reset in its *S* + 12. Decisions in cycles 1 to 11 may come from the arbitrary state, and none
+after reset in its *S* + 12. Decisions in cycles 0 to 11 may come from the arbitrary state, and none
 after that. An arbitrary latest bank only changes which writes are refused until the next good frame.
 
 Unit interfaces
