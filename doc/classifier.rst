@@ -6,9 +6,9 @@ The trigger classifier sits on the same chip as the autoencoder and listens to i
 stream. For every frame it evaluates an ensemble of boosted decision trees on the frame's latents
 and gives a trigger decision exactly ``LATENCY`` = 5 cycles after the frame's last word. It runs on
 the same 64 MHz clock, has no backpressure and never stalls the link. Its trees live in two banks
-that follow the autoencoder's banks: every frame is scored with the classifier bank named by the
-bank bit of its own header, so when the autoencoder swaps, the first frame encoded with the new
-weights is also the first one scored with the matching trees.
+that follow the autoencoder's banks. Every frame is scored with the classifier bank named by the
+bank bit of its own header. When the autoencoder swaps, the first frame encoded with the new
+weights is therefore also the first one scored with the matching trees.
 
 Control and configuration are triplicated and voted, so any single upset there is masked and
 repaired. The datapath (the received words, the CRC, the node comparisons, the sums and the
