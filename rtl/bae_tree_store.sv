@@ -1,8 +1,9 @@
-// Two classifier banks of byte items, each cut into scrub segments of three
-// voted copies built from the weight store's segment. The scrubber visits
-// segment i of both banks in cycle i mod 32, so a flipped copy is rewritten
-// with the voted value within 32 cycles. Writes arrive already checked
-// against the banks in use by the register file.
+// Two classifier banks of byte items, each cut into 32 scrub segments of
+// three voted copies, built from the weight store's segment. Counting from the
+// release of reset, the scrubber visits segment c mod 32 of both banks in
+// cycle c, so a flipped copy is rewritten with the voted value within 32
+// cycles. Writes arrive already checked against the banks in use by the
+// register file.
 `include "bae_assert.svh"
 
 module bae_tree_store
