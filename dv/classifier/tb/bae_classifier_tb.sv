@@ -25,16 +25,16 @@ module bae_classifier_tb
   end
 
   // Ports
-  logic                    rst_q = 1'b1;
-  logic                    rst_n;
-  bae_pkg::bae_link_word_t link_word = IDLE_WORD;
-  logic                    link_sof = 1'b0;
-  logic                    link_valid = 1'b0;
-  bae_decision_t           decision;
-  logic                    scl;
-  logic                    sda;
-  logic                    sda_oe;
-  logic [6:0]              i2c_address;
+  logic                          rst_q = 1'b1;
+  logic                          rst_n;
+  bae_pkg::bae_link_word_t       link_word = IDLE_WORD;
+  logic                          link_sof = 1'b0;
+  logic                          link_valid = 1'b0;
+  bae_decision_t                 decision;
+  logic                          scl;
+  logic                          sda;
+  logic                          sda_oe;
+  logic                    [6:0] i2c_address;
 
   assign rst_n = rst_q;
   assign i2c_address = TARGET_ADDRESS;
@@ -283,8 +283,8 @@ module bae_classifier_tb
 
     beat = link_at.exists(cycle + 1) ? link_at[cycle+1] : '{1'b0, 1'b0, IDLE_WORD};
     link_valid <= beat.valid;
-    link_sof <= beat.sof;
-    link_word <= beat.word;
+    link_sof   <= beat.sof;
+    link_word  <= beat.word;
   end
 
   // Store contents are deposited mid-cycle, so a flip in cycle n is seen at

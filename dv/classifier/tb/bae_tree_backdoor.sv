@@ -73,7 +73,9 @@ module bae_tree_backdoor
 
   task automatic flip(input int unsigned bank, input int unsigned item, input int unsigned copy,
                       input int unsigned bit_index);
-    if (bank >= BANKS || item >= BANK_ITEMS || copy >= COPIES || bit_index >= item_width(item)) begin
+    int unsigned width = (item < BANK_ITEMS) ? item_width(item) : 0;
+
+    if (bank >= BANKS || copy >= COPIES || bit_index >= width) begin
       $fatal(1, "tree backdoor: no bit %0d in item %0d copy %0d of bank %0d", bit_index, item,
              copy, bank);
     end

@@ -19,12 +19,13 @@ def build(case):
     free = case.read_transfer(100, FRAMES + 1, 3).end
     free = case.read_transfer(free, TRIGGERS + 1, 3).end
 
-    # Good frames on bank 1 and then bank 0, a bad one on bank 1, and a cut
-    # one on bank 0, each with STATUS fetched at S to S + 12 one at a time.
-    # A good frame on the other bank comes first, so that the latest bank
-    # changes only with a good frame.
+    # Good frames on bank 1 and then bank 0, a bad one on bank 1 and cut
+    # ones on both, each with STATUS fetched on either side of the cycles
+    # where the banks in use change (S + 1, W + 2 and S + 12). A good frame
+    # on the other bank comes first each time, so that the latest bank only
+    # changes with a good frame.
     for bank, fault in ((1, None), (0, None), (1, "crc"), (1, "cut"), (0, "cut")):
-        for step in (0, 1, 2, 7, 8, 9, 10, 11, 12):
+        for step in (0, 1, 8, 9, 11, 12):
             fetch = free + case.fetch_delay(0) + 20
             words = case.frame_words(next(latents) if step == 0 else samples[0], bank, counter=step)
             if fault == "crc":
