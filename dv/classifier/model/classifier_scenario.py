@@ -15,9 +15,6 @@ import bae_model  # noqa: E402
 import classifier_model as model  # noqa: E402
 import scenario as encoder_scenario  # noqa: E402
 
-# Autoencoder link frames start here, after the first preload
-FIRST_FRAME_CYCLE = 8
-
 CaseError = encoder_scenario.CaseError
 
 
@@ -86,8 +83,8 @@ class Case(encoder_scenario.Case):
 
     def send_frames(self, cycle, latents_list, bank=0, gap=0, counter=0, lane_error=0):
         """Frames back to back (gap 0) or gap idle cycles apart; returns the next free cycle."""
+        banks = bank if isinstance(bank, (list, tuple)) else [bank] * len(latents_list)
         for index, latents in enumerate(latents_list):
-            banks = bank if isinstance(bank, (list, tuple)) else [bank] * len(latents_list)
             words = self.frame_words(latents, banks[index], lane_error, counter + index)
             cycle = self.send(cycle, words) + gap
         return cycle
