@@ -68,11 +68,7 @@ bae_delay set_output_delay $sda_ports 5.0 0.0
 
 # Unit ports
 # A port between two units leaves 30% of the period to the neighbouring unit
-# and the wire, so a path that passes straight through a unit (the weight
-# store readback) keeps 40% for itself. In the synthesized small bae_top at
-# the slow corner, the I2C target takes 1.4 ns before that readback and
-# 0.8 ns after it, setup included, against 4.7 ns given here on each side.
-# Paths between units are timed whole in make synth. The minimum
+# and the wire. Paths between units are timed whole in make synth. The minimum
 # input delay is a fast clock-to-output (2% of the period, 0.31 ns), and the
 # minimum output delay gives the receiving flop no hold credit.
 proc bae_rest {ports chip_ports} {
@@ -90,7 +86,20 @@ proc bae_rest {ports chip_ports} {
 }
 set unit_max [expr {0.3 * $clk_period}]
 set unit_min [expr {0.02 * $clk_period}]
-set chip_inputs [concat $lane_ports $i2c_ports $reset_ports $unit_reset_ports [get_ports clk_i]]
-set chip_outputs [concat $link_ports $sda_ports]
+
+# The weight store's readback passes straight through the store, from the I2C
+# target's pointer voter back to its shift register. As synthesized at the
+# slow corner the target takes 1.4 ns before the store and 0.8 ns after it,
+# setup included (make synth), so the store's readback ports get twice those
+# figures, which leaves the rest for the wires between the two units. With
+# 30% on each side the store's layout missed on this path alone.
+set readback_inputs [get_ports -quiet {item_read_addr_i* item_read_bank_i}]
+set readback_outputs [get_ports -quiet item_read_data_o*]
+bae_delay set_input_delay $readback_inputs 2.8 $unit_min
+bae_delay set_output_delay $readback_outputs 1.6 0.0
+
+set chip_inputs [concat $lane_ports $i2c_ports $reset_ports $unit_reset_ports $readback_inputs \
+  [get_ports clk_i]]
+set chip_outputs [concat $link_ports $sda_ports $readback_outputs]
 bae_delay set_input_delay [bae_rest [all_inputs] $chip_inputs] $unit_max $unit_min
 bae_delay set_output_delay [bae_rest [all_outputs] $chip_outputs] $unit_max 0.0
