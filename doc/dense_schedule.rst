@@ -1,0 +1,409 @@
+==============
+Dense schedule
+==============
+
+The dense layer multiplies the ``CONV_OUTPUTS`` activations of a frame with the weights of every
+latent. It used to form an outer product: in each cycle the P activations of one conv cycle met
+the weights of all latents, so every live multiplier saw both of its operands change in every
+cycle. The conv layer works the other way round. It holds its activations for a whole frame and
+steps only its weights.
+
+The dense layer now does the same. Activation group *g* (the P conv outputs of conv cycle *g*, *g*
+= 0 to 7) is loaded into a register of its own when it leaves the conv layer and held there for
+eight cycles, one frame slot. The P multipliers of a group each keep their activation and step
+through the eight latents of a half, one latent per cycle. The large build has two halves (latents
+0 to 7 and 8 to 15) and so two sets of P multipliers per group, the small build one. A multiplier
+whose activation is zero stays still for the whole frame. The build keeps 192 (small: 16)
+multipliers and the same number of P-input adder trees, one per group and half, which we call a
+*row*.
+
+Nothing changes at the ports, in the registers or in the results. Only the cycles inside the MAC
+array in which a latent is computed move, and the output framer takes the latents 7 cycles later
+from a shorter wait in its buffer, so the latency stays exactly 40 cycles.
+
+Schedule
+========
+
+Times below are *ages*, cycles after the frame's phase 0, as in the schedule constants of
+``bae_pkg``. The conv layer issues group *g* at age 9 + *g* and its activations are held from age
+12 + *g*. In *step* *k* (*k* = 0 to 7), at age 12 + *g* + *k*, group *g* works on latent *k* of
+each half. We call *q* = *g* + *k* the *position*, so a group works at age 12 + *q* and position *q*
+runs from 0 to 14. In every cycle the eight groups cover each latent of a half exactly once, and
+when a group finishes a frame, the next frame's activations of that group arrive in the next cycle.
+
+The example below is the small build with frames *F* and *F* + 1 in flight. An entry is the latent
+that a group works on, primed for frame *F* + 1.
+
+.. list-table:: Latent per group, small build
+   :header-rows: 1
+   :widths: 12 11 11 11 11 11 11 11 11
+
+   * - Age of *F*
+     - *g* = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 12
+     - 0
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - 13
+     - 1
+     - 0
+     -
+     -
+     -
+     -
+     -
+     -
+   * - 19
+     - 7
+     - 6
+     - 5
+     - 4
+     - 3
+     - 2
+     - 1
+     - 0
+   * - 20
+     - 0'
+     - 7
+     - 6
+     - 5
+     - 4
+     - 3
+     - 2
+     - 1
+   * - 23
+     - 3'
+     - 2'
+     - 1'
+     - 0'
+     - 7
+     - 6
+     - 5
+     - 4
+   * - 26
+     - 6'
+     - 5'
+     - 4'
+     - 3'
+     - 2'
+     - 1'
+     - 0'
+     - 7
+
+The products of a row go through the first adder levels into a register (age 13 + *q*), through
+the rest of the tree into the row sum (age 14 + *q*), and then into the accumulator of the latent
+they belong to. Latent *k* of a half receives the sum of group *g* at age 14 + *k* + *g*, so its
+accumulator takes one row sum per cycle for eight cycles, from groups 0 to 7 in turn. A rotating
+one-hot select, one line per phase, picks the row for each accumulator. The accumulator of latent *k*
+restarts when it takes group 0, at age 14 + *k*, and holds the complete sum in age 22 + *k*, when
+it is rounded and loaded into the latent register. Latent *k* is therefore ready at age 23 + *k*,
+and latent 7 at age 30, 7 cycles later than before.
+
+The latent register of latent *k* holds from age 23 + *k* to age 30 + *k*, so age 30 is the one
+cycle in which every latent of the frame is held. The framer assembles the frame in that cycle.
+
+.. list-table:: Schedule constants
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Constant
+     - Before
+     - Now
+     - Meaning
+   * - ``DENSE_ISSUE_START``
+     - 12
+     - 12
+     - Step 0 of group 0
+   * - ``DENSE_ACC_START``
+     - 15
+     - 15
+     - First accumulated value of latent 0
+   * - ``LATENT_READY``
+     - 23
+     - 30
+     - Every latent of the frame held
+   * - ``FRAME_READY``
+     - 24
+     - 31
+     - One cycle after the framer's assembly
+   * - ``IN_USE_CYCLES``
+     - 24
+     - 24
+     - Bank in use from phase 0, unchanged
+
+Frame records and banks
+=======================
+
+Every stage takes the record of its frame from the sequencer's view, as the Stage control document
+describes, and reads the bank that the record names. A stage with start *S* switches to the next
+frame at phase *S* mod 8. ``records[n]`` is the frame whose phase 0 was *n* slots ago.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 22 32
+
+   * - Stage
+     - Age
+     - Record
+     - Bank fields read
+   * - Activation register of group *g* (conv layer)
+     - 11 + *g*, loaded once
+     - ``records[1]``, ``records[2]`` for *g* ≥ 5
+     - Conv shift
+   * - Weights of position *q* ≤ 11
+     - 12 + *q*
+     - ``records[1]`` for *q* < 4, ``records[2]``
+     - Dense weights of latent *k* and group *g*
+   * - Late weight register
+     - 23, loaded once
+     - ``records[2]``
+     - The six weight sets of positions 12 to 14
+   * - Weights of position *q* ≥ 12
+     - 24 to 26
+     - ``records[3]``, valid bit only
+     - None, read from the late weight register
+   * - Issue and tree gates
+     - 12 + *q*, 13 + *q*
+     - As the groups they clock
+     - None
+   * - Accumulator of latent *k*
+     - 14 + *k* to 21 + *k*
+     - ``records[1]`` to ``records[3]``, valid bit only
+     - None
+   * - Latent shift register
+     - 21, loaded once
+     - ``records[2]``
+     - Dense shift
+   * - Latent register of latent *k*
+     - 22 + *k*, loaded once
+     - ``records[2]`` for *k* < 2, ``records[3]``, valid bit only
+     - None, the shift comes from the latent shift register
+
+A bank is in use from a frame's phase 0 to 23 cycles later, and a write to it is refused in that
+window. The groups of positions 12 to 14 (group 5 in step 7, group 6 in steps 6 and 7, group 7 in
+steps 5 to 7) and latents 2 to 7 work after that window. At age 23, in the last cycle of the
+window, the dense layer therefore copies the six weight sets those positions need (P weights per
+half each) into the late weight register, and at age 21 it copies the dense shift into the latent
+shift register. No stage reads a bank after age 23, so a write to the old bank that is accepted 16
+cycles after a swap's phase 0 cannot reach the last frame of the old bank. ``IN_USE_CYCLES`` and
+the refused writes stay as they were.
+
+Zero skip
+=========
+
+The activation register of a group is loaded at age 11 + *g* with the frame's activations and
+their nonzero flags. A multiplier whose activation is zero gets a zero weight as well, so both of
+its operands hold for the whole frame. A position without a valid frame selects no weight, which
+zeroes every product of that group.
+
+The skip of the pipeline registers works as before, now per row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Register
+     - Loaded when
+     - Read by the next stage as
+   * - Activations of group *g*, per group
+     - Age 11 + *g* of a valid frame
+     - The multiplicands of the group for eight cycles
+   * - First adder levels, per issue gate
+     - A row of the gate has a valid frame and a nonzero activation
+     - Zero if the gate's live flag is clear
+   * - Row sums, per tree gate
+     - A row of the gate has a valid frame and its issue gate was live
+     - Zero for the accumulator if the gate's live flag is clear
+   * - Accumulators, per gate
+     - A latent of the gate has a valid frame, and it restarts or its selected row sum is live
+     - The latent requantization
+   * - Late weights, per group
+     - Age 23 of a valid frame
+     - The weights of positions 12 to 14
+   * - Latent shift
+     - Age 21 of a valid frame
+     - The requantization of all eight latent steps
+   * - Latents, per latent step *k*
+     - Age 22 + *k* of a valid frame
+     - The framer's assembly at age 30
+
+A restart always loads the accumulator, because it still holds the previous frame's sum. A latent
+whose frame is not valid is not loaded and keeps its old value, which the framer never sends.
+
+Control groups
+==============
+
+Every control is decoded from the sequencer's next view and registered in a triplicated group
+beside its loads, as in the Stage control document, and no group drives more than about a hundred
+loads. Each gated register group (``bae_gated_group``) holds its own enable register, its clock
+gate, its flops and, where the next stage needs it, its live flag. The paths below are inside
+``u_mac_array``, and the loads are those of one bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 24 26
+
+   * - Group
+     - Bits, groups (small / large)
+     - Decoded from the view
+     - Loads of one bit (small / large)
+   * - ``u_conv_layer.g_result[g].u_result``
+     - 1, 8 / 8
+     - Age 11 + *g* of a valid frame
+     - Gate of P activations and flags, 18 / 108 flops
+   * - ``u_dense_layer.g_select[n].u_issue_select``
+     - 27, 1 / 13 to 16, 16
+     - One line per position and bank, one per late position, for a valid frame
+     - Weight multiplexers, 96 / 72
+   * - ``u_dense_layer.g_issue_gate[n].u_issue``
+     - 1, 1 / 4
+     - A row of the gate has a valid frame
+     - Gate of 120 / 192 flops
+   * - ``u_dense_layer.g_tree_gate[n].u_tree``
+     - 1, 1 / 2
+     - As the issue gate, one cycle later
+     - Gate of 120 / 144 flops
+   * - ``u_dense_layer.g_acc_select[n].u_acc_select``
+     - 8, 2 / 4
+     - Phase of the rotation, the line of latent *k* is its restart
+     - Row sum multiplexers of 4 accumulators, 81 / 93
+   * - ``u_dense_layer.g_acc_gate[n].u_acc``
+     - 1, 1 / 2
+     - A latent of the gate has a valid frame
+     - Gate of 168 flops
+   * - ``u_dense_layer.u_latent_shift``
+     - 2, 1 / 1
+     - Bank of the frame at age 21, if valid
+     - Gate and multiplexer of 5 flops
+   * - ``u_dense_layer.g_late[n].u_late``
+     - 2, 1 / 12
+     - Bank of the frame at age 23, if valid
+     - Gate and multiplexers of 72 flops
+   * - ``u_dense_layer.g_latent[k].u_latent``
+     - 1, 8 / 8
+     - Age 22 + *k* of a valid frame
+     - Gate of 8 / 16 flops
+
+The conv layer keeps ``u_issue_select``, ``g_slot[j].u_issue_operand``, ``g_issue_gate[n].u_issue``,
+``u_tree`` and ``u_result_bank``. Before this change the dense layer of the small build held 24
+control bits and that of the large build 271. It now holds 58 and 318, and the conv layer 7 more in
+either build. The groups reload in every cycle.
+
+Latency
+=======
+
+*T* is the cycle in which the latest lane's last raw word of the frame is at the port, which is
+age 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - Step
+     - Age
+     - Cycle
+     - Before
+   * - Word 7 in the aligned register
+     - 7
+     - *T* + 2
+     - *T* + 2
+   * - Operands loaded
+     - 9
+     - *T* + 4
+     - *T* + 4
+   * - Group 7 issued in the conv layer
+     - 16
+     - *T* + 11
+     - *T* + 11
+   * - Activations of group 7 held
+     - 19
+     - *T* + 14
+     - *T* + 14
+   * - Last dense product (group 7, latent 7)
+     - 26
+     - *T* + 21
+     - *T* + 14
+   * - Last row sum
+     - 28
+     - *T* + 23
+     - *T* + 16
+   * - Last accumulator complete
+     - 29
+     - *T* + 24
+     - *T* + 17
+   * - Every latent held, frame assembled
+     - 30
+     - *T* + 25
+     - *T* + 18
+   * - Send decision
+     - 44
+     - *T* + 39
+     - *T* + 39
+   * - First output word
+     - 45
+     - *T* + 40
+     - *T* + 40
+
+The frame now waits 14 cycles in the framer's buffer, where it waited 21.
+
+RESYNC, re-phase and fast RESET
+===============================
+
+At a RESYNC effect and at a re-phase the view shows no valid record for the frames in flight. Every
+position then selects no weight, so the groups of those frames multiply by zero, and no issue,
+tree, late weight, shift or latent register loads for them. Their latent registers keep their old
+values, and the framer drops those frames as before. Some activation registers still hold the
+dropped frame's values until their group is loaded again, but with no weight selected they only
+keep their multipliers still. The accumulators keep their partial sums until the restart of the
+next valid frame, which always loads.
+
+A re-phase moves the phase, and with it the position lines and the rotation, in the same cycle as
+the records, so the first frame after it starts every stage at step 0. A frame that starts in the
+cycle of a RESYNC effect or a re-phase has no earlier frame to mix with.
+
+A fast RESET clears every group to the decode of the reset view: phase 0 and no valid record, so no
+position line, no gate enable and no latent load is set. The rotation select comes out of reset on
+the line of phase 0. The datapath registers are cleared by the same reset.
+
+Bank swap
+=========
+
+Each group and half reads the bank of its own frame. At a swap, groups of frame *F* still read the
+old bank through their position lines while groups of frame *F* + 1 already read the new one, in the
+same cycle, and the late weight register and the latent shift register hold *F*'s values. A frame
+never mixes banks, because each of its positions and the two copied fields take the record of that
+frame.
+
+Upsets
+======
+
+Every control above is triplicated and reloaded every cycle from the decode of the sequencer's
+next view, so a flipped copy is outvoted in the cycle it is wrong and overwritten at the next edge,
+and the mismatch counts in ``UPSETS``. An illegal sequencer encoding behaves as the Stage control
+document describes.
+
+The activation registers, the late weight register and the latent shift register join the datapath
+class. Each holds values of one frame only and is loaded again for the next, so an upset in one of
+them damages at most that frame, like an upset in any other datapath flop. The live flags stay
+datapath as before.
+
+Verification
+============
+
+The MAC unit testbench (``make unit-mac``) checks every latent of every frame against its own model
+in the cycles the latent is held, in both builds. Its frames alternate between the banks, the bank
+contents change at age 24 of the last frame that reads them, RESYNC-like drops clear the records of
+the frames in flight, a reset hits traffic, and single copies of every kind of group are flipped.
+The top-level cases check the link output against the model as before.
