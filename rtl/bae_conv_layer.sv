@@ -276,49 +276,28 @@ module bae_conv_layer
     localparam int unsigned FIRST = k * SLOTS_PER_GATE;
     localparam int unsigned COUNT = group_count(k, SLOTS_PER_GATE, CONV_PER_CYCLE);
 
-    logic               enable;
-    logic               live;
-    logic               gated_clk;
-    pairs_t [COUNT-1:0] group_q;
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic enable;
+    // verilator lint_on UNUSEDSIGNAL
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_record(RESET_VIEW, CONV_ISSUE_START).valid)
-    ) u_issue_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (issue_valid_d),
-        .q_o       (enable),
-        .mismatch_o(issue_mismatch[k])
+    // Slots whose taps all read zero are skipped
+    bae_gated_group #(
+        .WIDTH       (COUNT * $bits(pairs_t)),
+        .ENABLE_RESET(stage_record(RESET_VIEW, CONV_ISSUE_START).valid),
+        .LIVE_FLAG   (1'b1)
+    ) u_issue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (issue_valid_d),
+        .condition_i(|tap_live[FIRST+:COUNT]),
+        .d_i        (pair_d[FIRST+:COUNT]),
+        .q_o        (pair_q[FIRST+:COUNT]),
+        .enable_o   (enable),
+        .live_o     (issue_live_q[k]),
+        .mismatch_o (issue_mismatch[k])
     );
 
-    // Slots whose taps all read zero are skipped, and the flag marks the
-    // cycles in which the group was loaded
-    assign live = enable && (|tap_live[FIRST+:COUNT]);
-
-    bae_clock_gate u_issue_gate (
-        .clk_i   (clk_i),
-        .enable_i(live),
-        .gclk_o  (gated_clk)
-    );
-
-    always_ff @(posedge gated_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_q <= '0;
-      end else begin
-        group_q <= pair_d[FIRST+:COUNT];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        issue_live_q[k] <= 1'b0;
-      end else begin
-        issue_live_q[k] <= live;
-      end
-    end
-
-    assign pair_q[FIRST+:COUNT] = group_q;
     assign slot_live[FIRST+:COUNT] = {COUNT{issue_live_q[k]}};
 
     `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
@@ -326,26 +305,15 @@ module bae_conv_layer
 
   // Adder tree
   logic                               tree_valid_d;
+  // verilator lint_off UNUSEDSIGNAL
   logic                               tree_valid;
+  // verilator lint_on UNUSEDSIGNAL
   logic                               tree_mismatch;
-  logic                               tree_clk;
-  logic                               tree_live;
   logic                               tree_live_q;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
   assign tree_valid_d = stage_record(seq_next_i, TREE_STAGE).valid;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_record(RESET_VIEW, TREE_STAGE).valid)
-  ) u_tree_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (tree_valid_d),
-      .q_o       (tree_valid),
-      .mismatch_o(tree_mismatch)
-  );
 
   always_comb begin
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
@@ -353,37 +321,30 @@ module bae_conv_layer
     end
   end
 
-  assign tree_live = tree_valid && (|issue_live_q);
-
-  bae_clock_gate u_tree_gate (
-      .clk_i   (clk_i),
-      .enable_i(tree_live),
-      .gclk_o  (tree_clk)
+  bae_gated_group #(
+      .WIDTH       ($bits(sum_q)),
+      .ENABLE_RESET(stage_record(RESET_VIEW, TREE_STAGE).valid),
+      .LIVE_FLAG   (1'b1)
+  ) u_tree (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_d_i (tree_valid_d),
+      .condition_i(|issue_live_q),
+      .d_i        (sum_d),
+      .q_o        (sum_q),
+      .enable_o   (tree_valid),
+      .live_o     (tree_live_q),
+      .mismatch_o (tree_mismatch)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tree_live_q <= 1'b0;
-    end else begin
-      tree_live_q <= tree_live;
-    end
-  end
-
-  always_ff @(posedge tree_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_q <= '0;
-    end else begin
-      sum_q <= sum_d;
-    end
-  end
 
   // ReLU and requantization
   logic                            result_valid_d;
+  // verilator lint_off UNUSEDSIGNAL
   logic                            result_valid;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [               1:0] result_mismatch;
   logic                            result_bank_d;
   logic                            result_bank;
-  logic                            result_clk;
   bae_shift_t                      result_shift;
   bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
   bae_act_t   [CONV_PER_CYCLE-1:0] activation_q;
@@ -392,17 +353,6 @@ module bae_conv_layer
 
   assign result_valid_d = stage_record(seq_next_i, RESULT_STAGE).valid;
   assign result_bank_d  = stage_record(seq_next_i, RESULT_STAGE).bank;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_record(RESET_VIEW, RESULT_STAGE).valid)
-  ) u_result_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (result_valid_d),
-      .q_o       (result_valid),
-      .mismatch_o(result_mismatch[0])
-  );
 
   bae_tmr_reg #(
       .WIDTH      (1),
@@ -423,21 +373,22 @@ module bae_conv_layer
     end
   end
 
-  bae_clock_gate u_result_gate (
-      .clk_i   (clk_i),
-      .enable_i(result_valid),
-      .gclk_o  (result_clk)
+  bae_gated_group #(
+      .WIDTH       ($bits(activation_q) + $bits(nonzero_q)),
+      .ENABLE_RESET(stage_record(RESET_VIEW, RESULT_STAGE).valid)
+  ) u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_d_i (result_valid_d),
+      .condition_i(1'b1),
+      .d_i        ({activation_d, nonzero_d}),
+      .q_o        ({activation_q, nonzero_q}),
+      .enable_o   (result_valid),
+      // verilator lint_off PINCONNECTEMPTY
+      .live_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .mismatch_o (result_mismatch[0])
   );
-
-  always_ff @(posedge result_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      activation_q <= '0;
-      nonzero_q    <= '0;
-    end else begin
-      activation_q <= activation_d;
-      nonzero_q    <= nonzero_d;
-    end
-  end
 
   // The dense layer gates hundreds of operands with these flags, so we
   // register them here rather than decode them at the start of its stage.

@@ -269,36 +269,29 @@ module bae_dense_layer
     localparam int unsigned FIRST = k * ISSUE_ROWS;
     localparam int unsigned COUNT = group_count(k, ISSUE_ROWS, LATENTS);
 
-    logic                  enable;
-    logic                  gated_clk;
-    partials_t [COUNT-1:0] group_q;
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic enable;
+    // verilator lint_on UNUSEDSIGNAL
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_record(RESET_VIEW, DENSE_ISSUE_START).valid)
-    ) u_issue_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (issue_valid_d),
-        .q_o       (enable),
-        .mismatch_o(issue_mismatch[k])
+    bae_gated_group #(
+        .WIDTH       (COUNT * $bits(partials_t)),
+        .ENABLE_RESET(stage_record(RESET_VIEW, DENSE_ISSUE_START).valid)
+    ) u_issue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (issue_valid_d),
+        .condition_i(any_nonzero),
+        .d_i        (partial_d[FIRST+:COUNT]),
+        .q_o        (partial_q[FIRST+:COUNT]),
+        .enable_o   (enable),
+        // verilator lint_off PINCONNECTEMPTY
+        // verilator lint_off PINCONNECTEMPTY
+      .live_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+        // verilator lint_on PINCONNECTEMPTY
+        .mismatch_o (issue_mismatch[k])
     );
-
-    bae_clock_gate u_issue_gate (
-        .clk_i   (clk_i),
-        .enable_i(enable && any_nonzero),
-        .gclk_o  (gated_clk)
-    );
-
-    always_ff @(posedge gated_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_q <= '0;
-      end else begin
-        group_q <= partial_d[FIRST+:COUNT];
-      end
-    end
-
-    assign partial_q[FIRST+:COUNT] = group_q;
 
     `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
   end
@@ -322,45 +315,28 @@ module bae_dense_layer
     localparam int unsigned FIRST = k * TREE_ROWS;
     localparam int unsigned COUNT = group_count(k, TREE_ROWS, LATENTS);
 
-    logic              enable;
-    logic              gated_clk;
-    logic              live_q;
-    tree_t [COUNT-1:0] group_q;
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic enable;
+    // verilator lint_on UNUSEDSIGNAL
+    logic live_q;
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_record(RESET_VIEW, TREE_STAGE).valid)
-    ) u_tree_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (tree_valid_d),
-        .q_o       (enable),
-        .mismatch_o(tree_mismatch[k])
+    bae_gated_group #(
+        .WIDTH       (COUNT * $bits(tree_t)),
+        .ENABLE_RESET(stage_record(RESET_VIEW, TREE_STAGE).valid),
+        .LIVE_FLAG   (1'b1)
+    ) u_tree (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (tree_valid_d),
+        .condition_i(issue_live_q),
+        .d_i        (sum_d[FIRST+:COUNT]),
+        .q_o        (sum_q[FIRST+:COUNT]),
+        .enable_o   (enable),
+        .live_o     (live_q),
+        .mismatch_o (tree_mismatch[k])
     );
 
-    bae_clock_gate u_tree_gate (
-        .clk_i   (clk_i),
-        .enable_i(enable && issue_live_q),
-        .gclk_o  (gated_clk)
-    );
-
-    always_ff @(posedge gated_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_q <= '0;
-      end else begin
-        group_q <= sum_d[FIRST+:COUNT];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        live_q <= 1'b0;
-      end else begin
-        live_q <= enable && issue_live_q;
-      end
-    end
-
-    assign sum_q[FIRST+:COUNT] = group_q;
     assign tree_live[FIRST+:COUNT] = {COUNT{live_q}};
 
     `BAE_ASSERT(a_enable_follows_view, enable == stage_record(view_q, TREE_STAGE).valid, clk_i,
@@ -412,37 +388,30 @@ module bae_dense_layer
     localparam int unsigned FIRST = k * ACC_ROWS;
     localparam int unsigned COUNT = group_count(k, ACC_ROWS, LATENTS);
 
-    logic                       enable;
-    logic                       gated_clk;
-    bae_dense_acc_t [COUNT-1:0] group_q;
-
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_record(RESET_VIEW, ACC_STAGE).valid)
-    ) u_acc_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (acc_valid_d),
-        .q_o       (enable),
-        .mismatch_o(acc_mismatch[k])
-    );
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic enable;
+    // verilator lint_on UNUSEDSIGNAL
 
     // A restart always loads, because the accumulator may hold the last frame
-    bae_clock_gate u_acc_gate (
-        .clk_i   (clk_i),
-        .enable_i(enable && (restart[FIRST] || (|tree_live[FIRST+:COUNT]))),
-        .gclk_o  (gated_clk)
+    bae_gated_group #(
+        .WIDTH       (COUNT * $bits(bae_dense_acc_t)),
+        .ENABLE_RESET(stage_record(RESET_VIEW, ACC_STAGE).valid)
+    ) u_acc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (acc_valid_d),
+        .condition_i(restart[FIRST] || (|tree_live[FIRST+:COUNT])),
+        .d_i        (acc_d[FIRST+:COUNT]),
+        .q_o        (acc_q[FIRST+:COUNT]),
+        .enable_o   (enable),
+        // verilator lint_off PINCONNECTEMPTY
+        // verilator lint_off PINCONNECTEMPTY
+      .live_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+        // verilator lint_on PINCONNECTEMPTY
+        .mismatch_o (acc_mismatch[k])
     );
-
-    always_ff @(posedge gated_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_q <= '0;
-      end else begin
-        group_q <= acc_d[FIRST+:COUNT];
-      end
-    end
-
-    assign acc_q[FIRST+:COUNT] = group_q;
 
     `BAE_ASSERT(a_enable_follows_view, enable == stage_record(view_q, ACC_STAGE).valid, clk_i,
                 rst_ni)
@@ -450,28 +419,18 @@ module bae_dense_layer
 
   // Latent requantization, once per frame
   logic                      latent_load_d;
+  // verilator lint_off UNUSEDSIGNAL
   logic                      latent_load_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                      latent_bank_d;
   logic                      latent_bank_q;
   logic        [        1:0] latent_mismatch;
-  logic                      latent_clk;
   bae_shift_t                latent_shift;
   bae_latent_t [LATENTS-1:0] latent_d;
   bae_latent_t [LATENTS-1:0] latent_q;
 
   assign latent_load_d = latent_load(seq_next_i);
   assign latent_bank_d = stage_record(seq_next_i, LATENT_STAGE).bank;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(latent_load(RESET_VIEW))
-  ) u_latent_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (latent_load_d),
-      .q_o       (latent_load_q),
-      .mismatch_o(latent_mismatch[0])
-  );
 
   bae_tmr_reg #(
       .WIDTH      (1),
@@ -491,19 +450,22 @@ module bae_dense_layer
     end
   end
 
-  bae_clock_gate u_latent_gate (
-      .clk_i   (clk_i),
-      .enable_i(latent_load_q),
-      .gclk_o  (latent_clk)
+  bae_gated_group #(
+      .WIDTH       ($bits(latent_q)),
+      .ENABLE_RESET(latent_load(RESET_VIEW))
+  ) u_latent (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_d_i (latent_load_d),
+      .condition_i(1'b1),
+      .d_i        (latent_d),
+      .q_o        (latent_q),
+      .enable_o   (latent_load_q),
+      // verilator lint_off PINCONNECTEMPTY
+      .live_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .mismatch_o (latent_mismatch[0])
   );
-
-  always_ff @(posedge latent_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latent_q <= '0;
-    end else begin
-      latent_q <= latent_d;
-    end
-  end
 
   assign latent_o = latent_q;
   assign upset_o = operand_mismatch || (|select_mismatch) || (|issue_mismatch) ||

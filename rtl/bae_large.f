@@ -5,6 +5,7 @@ rtl/bae_tmr_reg.sv
 rtl/bae_vote_cell.sv
 rtl/bae_reset_sync.sv
 rtl/bae_clock_gate.sv
+rtl/bae_gated_group.sv
 rtl/bae_sync.sv
 rtl/bae_lane_rx.sv
 rtl/bae_input_capture.sv

@@ -11,10 +11,7 @@ module bae_mac_array
     input bae_seq_t seq_next_i,
     // verilator lint_on UNUSEDSIGNAL
     input bae_act_t [CHANNELS-1:0] operand_i,
-    // The calibration shifts in the banks belong to input capture
-    // verilator lint_off UNUSEDSIGNAL
-    input bae_bank_t [1:0] bank_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input bae_mac_banks_t bank_i,
     output bae_latent_t [LATENTS-1:0] latent_o,
     output logic upset_o
 );

@@ -86,6 +86,16 @@ package bae_pkg;
     bae_shift_t dense_shift;
   } bae_bank_t;
 
+  // Bank fields the MAC array reads
+  typedef struct packed {
+    bae_weight_t [FILTERS-1:0][TAPS-1:0] conv;
+    bae_weight_t [LATENTS-1:0][CONV_OUTPUTS-1:0] dense;
+    bae_shift_t conv_shift;
+    bae_shift_t dense_shift;
+  } bae_mac_bank_t;
+
+  typedef bae_mac_bank_t [1:0] bae_mac_banks_t;
+
   // Item write from the register file, already checked against the bank in use
   typedef struct packed {
     logic valid;
@@ -274,6 +284,18 @@ package bae_pkg;
     if (item_kind(item) == ITEM_KIND_NONE) return 8'h00;
     return {{(8 - ITEM_W) {1'b0}}, value};
   endfunction
+
+  // Both banks without the calibration shifts
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bae_mac_banks_t mac_banks(input bae_bank_t [1:0] banks);
+    for (int b = 0; b < 2; b++) begin
+      mac_banks[b].conv = banks[b].conv;
+      mac_banks[b].dense = banks[b].dense;
+      mac_banks[b].conv_shift = banks[b].conv_shift;
+      mac_banks[b].dense_shift = banks[b].dense_shift;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Units per group, as even as the load limit allows
   function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,

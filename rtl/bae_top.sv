@@ -129,7 +129,7 @@ module bae_top
       .rst_ni    (core_rst_n),
       .seq_next_i(seq_next),
       .operand_i (operand),
-      .bank_i    (bank),
+      .bank_i    (mac_banks(bank)),
       .latent_o  (latent),
       .upset_o   (mac_upset)
   );

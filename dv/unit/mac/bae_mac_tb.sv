@@ -127,7 +127,7 @@ module bae_mac_tb;
       .rst_ni    (rst_n),
       .seq_next_i(seq_next),
       .operand_i (operand),
-      .bank_i    (bank),
+      .bank_i    (mac_banks(bank)),
       .latent_o  (latent),
       .upset_o   (upset)
   );
@@ -411,12 +411,12 @@ module bae_mac_tb;
     case (target)
       0: u_dut.u_conv_layer.u_issue_select.g_copy[0].u_copy.q_q[row] ^= 1'b1;
       1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
-      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
       3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
       4: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
       5: u_dut.u_dense_layer.u_issue_valid.g_copy[2].u_copy.q_q ^= 1'b1;
       6: u_dut.u_dense_layer.g_acc_restart[0].u_acc_restart.g_copy[0].u_copy.q_q ^= 1'b1;
-      default: u_dut.u_dense_layer.u_latent_enable.g_copy[1].u_copy.q_q ^= 1'b1;
+      default: u_dut.u_dense_layer.u_latent.u_enable.g_copy[1].u_copy.q_q ^= 1'b1;
     endcase
   endtask
 
