@@ -19,8 +19,8 @@ module bae_conv_layer
     input bae_act_t [CHANNELS-1:0] operand_i,
     input bae_weight_t [1:0][FILTERS-1:0][TAPS-1:0] weight_i,
     input bae_shift_t [1:0] shift_i,
-    output bae_act_t [CONV_PER_CYCLE-1:0] activation_o,
-    output logic [CONV_PER_CYCLE-1:0] nonzero_o,
+    output bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] activation_o,
+    output logic [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] nonzero_o,
     output logic upset_o
 );
 
@@ -111,6 +111,12 @@ module bae_conv_layer
     end
   endfunction
 
+  // Load of the held activations of group g, in the step that computes them
+  function automatic logic result_load(input bae_seq_t view, input int unsigned group);
+    return stage_record(view, RESULT_STAGE).valid &&
+        int'(stage_step(view, RESULT_STAGE)) == int'(group);
+  endfunction
+
   // Current view, rebuilt for the assertions
 `ifdef BAE_ASSERTIONS_ON
   bae_seq_t view_q;
@@ -134,12 +140,10 @@ module bae_conv_layer
   assign view_weight_row = weight_i[view_bank][int'(view_step)>>PART_BITS];
 
   logic       view_tree_valid;
-  logic [1:0] view_result;
+  logic view_result_bank;
 
   assign view_tree_valid = stage_record(view_q, TREE_STAGE).valid;
-  assign view_result = {
-    stage_record(view_q, RESULT_STAGE).valid, stage_record(view_q, RESULT_STAGE).bank
-  };
+  assign view_result_bank = stage_record(view_q, RESULT_STAGE).bank;
 `endif
 
   // Weight row
@@ -337,22 +341,16 @@ module bae_conv_layer
       .mismatch_o (tree_mismatch)
   );
 
-  // ReLU and requantization
-  logic                            result_valid_d;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                            result_valid;
-  // verilator lint_on UNUSEDSIGNAL
-  logic       [               1:0] result_mismatch;
-  logic                            result_bank_d;
-  logic                            result_bank;
-  bae_shift_t                      result_shift;
-  bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
-  bae_act_t   [CONV_PER_CYCLE-1:0] activation_q;
-  logic       [CONV_PER_CYCLE-1:0] nonzero_d;
-  logic       [CONV_PER_CYCLE-1:0] nonzero_q;
+  // ReLU and requantization into the held register of each group
+  logic                                result_bank_d;
+  logic                                result_bank;
+  logic                                bank_mismatch;
+  logic       [WORDS_PER_FRAME-1:0]    result_mismatch;
+  bae_shift_t                          result_shift;
+  bae_act_t   [ CONV_PER_CYCLE-1:0]    activation_d;
+  logic       [ CONV_PER_CYCLE-1:0]    nonzero_d;
 
-  assign result_valid_d = stage_record(seq_next_i, RESULT_STAGE).valid;
-  assign result_bank_d  = stage_record(seq_next_i, RESULT_STAGE).bank;
+  assign result_bank_d = stage_record(seq_next_i, RESULT_STAGE).bank;
 
   bae_tmr_reg #(
       .WIDTH      (1),
@@ -362,7 +360,7 @@ module bae_conv_layer
       .rst_ni    (rst_ni),
       .d_i       (result_bank_d),
       .q_o       (result_bank),
-      .mismatch_o(result_mismatch[1])
+      .mismatch_o(bank_mismatch)
   );
 
   always_comb begin
@@ -373,29 +371,36 @@ module bae_conv_layer
     end
   end
 
-  bae_gated_group #(
-      .WIDTH       ($bits(activation_q) + $bits(nonzero_q)),
-      .ENABLE_RESET(stage_record(RESET_VIEW, RESULT_STAGE).valid)
-  ) u_result (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_d_i (result_valid_d),
-      .condition_i(1'b1),
-      .d_i        ({activation_d, nonzero_d}),
-      .q_o        ({activation_q, nonzero_q}),
-      .enable_o   (result_valid),
-      // verilator lint_off PINCONNECTEMPTY
-      .live_o     (),
-      // verilator lint_on PINCONNECTEMPTY
-      .mismatch_o (result_mismatch[0])
-  );
+  // The dense layer multiplies each group's activations for a whole frame
+  // slot and gates its weights with the flags, so both are held here.
+  for (genvar g = 0; g < WORDS_PER_FRAME; g++) begin : g_result
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic load;
+    // verilator lint_on UNUSEDSIGNAL
 
-  // The dense layer gates hundreds of operands with these flags, so we
-  // register them here rather than decode them at the start of its stage.
-  assign activation_o = activation_q;
-  assign nonzero_o = nonzero_q;
+    bae_gated_group #(
+        .WIDTH       ($bits(activation_d) + $bits(nonzero_d)),
+        .ENABLE_RESET(result_load(RESET_VIEW, g))
+    ) u_result (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (result_load(seq_next_i, g)),
+        .condition_i(1'b1),
+        .d_i        ({activation_d, nonzero_d}),
+        .q_o        ({activation_o[g], nonzero_o[g]}),
+        .enable_o   (load),
+        // verilator lint_off PINCONNECTEMPTY
+        .live_o     (),
+        // verilator lint_on PINCONNECTEMPTY
+        .mismatch_o (result_mismatch[g])
+    );
+
+    `BAE_ASSERT(a_result_follows_view, load == result_load(view_q, g), clk_i, rst_ni)
+  end
+
   assign upset_o = select_mismatch || (|slot_mismatch) || (|issue_mismatch) || tree_mismatch ||
-      (|result_mismatch);
+      bank_mismatch || (|result_mismatch);
 
   // Assertions
   `BAE_ASSERT_INIT(a_parts_fill_positions, PARTS * CONV_PER_CYCLE == POSITIONS)
@@ -408,7 +413,6 @@ module bae_conv_layer
   `BAE_ASSERT_INIT(a_result_gate_small, CONV_PER_CYCLE * (ACT_W + 1) <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_reset_view_idle, row_select(RESET_VIEW) == '0)
 
-  `BAE_ASSERT(a_result_held, !result_valid |=> $stable(activation_o), clk_i, rst_ni)
 
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_skip
     `BAE_ASSERT(a_skipped_slot_zero, !(|tap_live[j]) |-> pair_d[j] == '0, clk_i, rst_ni)
@@ -417,6 +421,6 @@ module bae_conv_layer
   // Each control holds the decode of the current view
   `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)
   `BAE_ASSERT(a_tree_follows_view, tree_valid == view_tree_valid, clk_i, rst_ni)
-  `BAE_ASSERT(a_result_follows_view, {result_valid, result_bank} == view_result, clk_i, rst_ni)
+  `BAE_ASSERT(a_result_bank_follows_view, result_bank == view_result_bank, clk_i, rst_ni)
 
 endmodule

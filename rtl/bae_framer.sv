@@ -37,13 +37,18 @@ module bae_framer
   localparam int unsigned SELECT_LOADS = 100;
   localparam int unsigned SELECT_GROUPS = (FRAME_BITS + SELECT_LOADS - 1) / SELECT_LOADS;
   localparam int unsigned SELECT_SLICE = (FRAME_BITS + SELECT_GROUPS - 1) / SELECT_GROUPS;
-  localparam int unsigned CONTROL_GROUPS = 4 + BUFFER_ENTRIES + SELECT_GROUPS;
+  localparam int unsigned CONTROL_GROUPS = 5 + BUFFER_ENTRIES + SELECT_GROUPS;
 
   // Schedule, in cycles after the frame's phase 0
   localparam int unsigned LANE_ERROR_CAPTURE = OPERAND_START + WORDS_PER_FRAME - 1;
+  localparam int unsigned LANE_ERROR_HOLD = LANE_ERROR_CAPTURE + WORDS_PER_FRAME;
   localparam int unsigned ASSEMBLY = FRAME_READY - 1;
   localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
   localparam int unsigned SEND_DECISION = WORD0 - 1;
+
+  // Assembly slots from a frame's write up to its send decision, each of which
+  // moves the pointer once
+  localparam int unsigned SEND_LAG = (SEND_DECISION - ASSEMBLY + WORDS_PER_FRAME - 1) / WORDS_PER_FRAME;
 
   // Voted state
   logic [POINTER_W-1:0] pointer_q;
@@ -59,6 +64,7 @@ module bae_framer
 
   // Stage controls of this cycle
   logic flag_capture;
+  logic flag_hold;
   logic assembly_slot;
   logic frame_write;
   logic assembly_bank;
@@ -70,6 +76,7 @@ module bae_framer
 
   // Assembly
   logic lane_error_q;
+  logic lane_error_hold_q;
   logic [COUNTER_W-1:0] counter_value;
   bae_frame_header_t header;
   logic [BODY_BITS-1:0] body;
@@ -83,6 +90,7 @@ module bae_framer
   logic [FRAME_BITS-1:0] shift_q;
   logic [FRAME_BITS-1:0] shifted;
   logic [FRAME_BITS-1:0] shift_d;
+  logic [POINTER_W-1:0] send_pointer;
 
   logic [TMR_REGISTERS-1:0] mismatch;
   logic [CONTROL_GROUPS-1:0] control_mismatch;
@@ -126,6 +134,27 @@ module bae_framer
     end
   end
 
+  // The assembly comes more than eight cycles after the capture, so the flag
+  // moves into a second flop in the last cycle before the next frame's capture.
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_start(SEQ_RESET_VIEW, LANE_ERROR_HOLD))
+  ) u_flag_hold_strobe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_start(seq_next_i, LANE_ERROR_HOLD)),
+      .q_o       (flag_hold),
+      .mismatch_o(control_mismatch[4+BUFFER_ENTRIES+SELECT_GROUPS])
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_error_hold_q <= 1'b0;
+    end else if (flag_hold) begin
+      lane_error_hold_q <= lane_error_q;
+    end
+  end
+
   // Frame assembly
   bae_tmr_reg #(
       .WIDTH      (4),
@@ -142,7 +171,7 @@ module bae_framer
     counter_value = assembly_zero ? '0 : counter_q + 1'b1;
     counter_d = frame_write ? counter_value : counter_q;
 
-    header = '{sync: FRAME_SYNC, bank: assembly_bank, lane_error: lane_error_q, reserved: '0};
+    header = '{sync: FRAME_SYNC, bank: assembly_bank, lane_error: lane_error_hold_q, reserved: '0};
     body = {header, counter_value, LATENT_BITS'(0)};
     for (int l = 0; l < LATENTS; l++) begin
       body[(LATENTS-1-l)*LATENT_W+:LATENT_W] = latent_i[l];
@@ -156,10 +185,9 @@ module bae_framer
   end
 
   // Buffer entries
-  // Every frame slot moves the pointer, written or not, so the entry that the
-  // pointer names at the send decision holds the frame written two slots
-  // earlier. An entry's gate enable is decoded with the pointer of the next
-  // cycle.
+  // Every frame slot moves the pointer, written or not, so the frame due at the
+  // send decision sits SEND_LAG entries behind the pointer. An entry's gate
+  // enable is decoded with the pointer of the next cycle.
   always_comb begin
     pointer_d = pointer_q;
     if (pointer_q >= POINTER_W'(BUFFER_ENTRIES)) begin
@@ -254,10 +282,12 @@ module bae_framer
   end
 
   assign shifted = shift_q << LINK_W;
+  assign send_pointer = POINTER_W'((int'(pointer_q) + BUFFER_ENTRIES - SEND_LAG % BUFFER_ENTRIES) %
+                                   BUFFER_ENTRIES);
 
   always_comb begin
     for (int b = 0; b < FRAME_BITS; b++) begin
-      shift_d[b] = load_select[b/SELECT_SLICE] ? entry[pointer_q][b] : shifted[b];
+      shift_d[b] = load_select[b/SELECT_SLICE] ? entry[send_pointer][b] : shifted[b];
     end
   end
 
@@ -327,10 +357,9 @@ module bae_framer
   `BAE_ASSERT_INIT(a_link_words_fill_frame, LINK_W * WORDS_PER_FRAME == FRAME_BITS)
   `BAE_ASSERT_INIT(a_word0_at_output_start, WORD0 == OUTPUT_START)
   `BAE_ASSERT_INIT(a_latents_before_assembly, LATENT_READY == ASSEMBLY)
-  `BAE_ASSERT_INIT(a_buffer_depth,
-                   (SEND_DECISION - ASSEMBLY) / WORDS_PER_FRAME == BUFFER_ENTRIES - 1)
+  `BAE_ASSERT_INIT(a_buffer_depth, SEND_LAG >= 1 && SEND_LAG <= BUFFER_ENTRIES)
   `BAE_ASSERT_INIT(a_flag_before_assembly,
-                   LANE_ERROR_CAPTURE < ASSEMBLY && ASSEMBLY - LANE_ERROR_CAPTURE < WORDS_PER_FRAME)
+                   LANE_ERROR_HOLD < ASSEMBLY && ASSEMBLY - LANE_ERROR_HOLD < WORDS_PER_FRAME)
   `BAE_ASSERT_INIT(a_send_record_kept, SEND_DECISION / WORDS_PER_FRAME < RECORDS)
 
   `BAE_ASSERT(a_frame_completes, sending_q && word_q != LAST_WORD |=> sending_q, clk_i, rst_ni)

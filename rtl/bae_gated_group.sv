@@ -2,40 +2,50 @@
 
 // Pipeline register group of the MAC array behind a clock gate of its own. The gate's enable lines
 // are a triplicated register loaded every cycle from the decode of the sequencer's next view, and
-// the gate opens when any voted line is set and condition_i holds. With LIVE_FLAG set, a plain flop
-// clocked every cycle says whether the group was loaded in the previous cycle, so the stage below
-// can read a skipped group as zero.
+// the gate opens when any voted line is set and condition_i holds. With ENABLE_W at 0 there is no
+// enable register, and the gate follows condition_i alone, which the owner then builds from voted
+// controls and live flags. With LIVE_FLAG set, a plain flop clocked every cycle says whether the
+// group was loaded in the previous cycle, so the stage below can read a skipped group as zero.
 module bae_gated_group #(
     parameter int unsigned WIDTH = 1,
     parameter int unsigned ENABLE_W = 1,
-    parameter logic [ENABLE_W-1:0] ENABLE_RESET = '0,
+    parameter int unsigned LINES = (ENABLE_W > 0) ? ENABLE_W : 1,
+    parameter logic [LINES-1:0] ENABLE_RESET = '0,
     parameter bit LIVE_FLAG = 1'b0
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic [ENABLE_W-1:0] enable_d_i,
-    input  logic                condition_i,
-    input  logic [   WIDTH-1:0] d_i,
-    output logic [   WIDTH-1:0] q_o,
-    output logic [ENABLE_W-1:0] enable_o,
-    output logic                live_o,
-    output logic                mismatch_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Not read without an enable register
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [LINES-1:0] enable_d_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic             condition_i,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o,
+    output logic [LINES-1:0] enable_o,
+    output logic             live_o,
+    output logic             mismatch_o
 );
 
   logic             load;
   logic             gated_clk;
   logic [WIDTH-1:0] group_q;
 
-  bae_tmr_reg #(
-      .WIDTH      (ENABLE_W),
-      .RESET_VALUE(ENABLE_RESET)
-  ) u_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (enable_d_i),
-      .q_o       (enable_o),
-      .mismatch_o(mismatch_o)
-  );
+  if (ENABLE_W > 0) begin : g_enable
+    bae_tmr_reg #(
+        .WIDTH      (ENABLE_W),
+        .RESET_VALUE(ENABLE_RESET)
+    ) u_enable (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (enable_d_i),
+        .q_o       (enable_o),
+        .mismatch_o(mismatch_o)
+    );
+  end else begin : g_condition
+    assign enable_o   = '1;
+    assign mismatch_o = 1'b0;
+  end
 
   assign load = (|enable_o) && condition_i;
 

@@ -1,6 +1,7 @@
 `include "bae_assert.svh"
 
-// MAC array: the conv layer hands its P activations per cycle straight to the dense layer
+// MAC array: the conv layer hands each group of P activations to the dense layer, which holds it
+// for a frame slot
 module bae_mac_array
   import bae_pkg::*;
 (
@@ -30,8 +31,8 @@ module bae_mac_array
   end
 
   // Layers
-  bae_act_t [CONV_PER_CYCLE-1:0] conv_activation;
-  logic     [CONV_PER_CYCLE-1:0] conv_nonzero;
+  bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_activation;
+  logic     [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_nonzero;
   logic                          conv_upset;
   logic                          dense_upset;
 

@@ -156,8 +156,8 @@ package bae_pkg;
   localparam int unsigned CONV_RESULT_START = 12;
   localparam int unsigned DENSE_ISSUE_START = 12;
   localparam int unsigned DENSE_ACC_START = 15;
-  localparam int unsigned LATENT_READY = 23;
-  localparam int unsigned FRAME_READY = 24;
+  localparam int unsigned LATENT_READY = 30;
+  localparam int unsigned FRAME_READY = 31;
   localparam int unsigned OUTPUT_START = LATENCY + LAST_WORD_TO_PHASE0;
   localparam int unsigned IN_USE_CYCLES = 24;
 

@@ -11,7 +11,8 @@ module bae_mac_tb;
   localparam int unsigned REFERENCE_OUTPUTS = FILTERS * REFERENCE_POSITIONS;
   localparam int unsigned CONV_ROWS = 2 * FILTERS;
   localparam int unsigned CONV_PARTS = REFERENCE_POSITIONS / CONV_PER_CYCLE;
-  localparam int unsigned DENSE_SELECTS = 2 * WORDS_PER_FRAME;
+  localparam int unsigned DENSE_LINES = 13;
+  localparam int unsigned SELECT_LAST = (LATENTS > WORDS_PER_FRAME) ? 2 * WORDS_PER_FRAME - 1 : 0;
 
   typedef enum logic [2:0] {
     WEIGHTS_RANDOM,
@@ -314,12 +315,49 @@ module bae_mac_tb;
       slot_dropped[n] = n * int'(WORDS_PER_FRAME) <= reset_cycle + int'(RESET_CYCLES)
           && n * int'(WORDS_PER_FRAME) + int'(LATENT_READY + WORDS_PER_FRAME) > reset_cycle;
     end
+
+    // RESYNC-like drops: from the drop cycle on, every frame that started before it reads as not
+    // valid, and the next frame follows at once. One falls at an odd phase in the random traffic,
+    // the other in the cycle before a frame among the gaps would be complete.
+    resync_cycle[0] = -1;
+    resync_cycle[1] = -1;
+    for (int n = 0; n < slots; n++) begin
+      if (resync_cycle[0] < 0 && slot_kind[n] == KIND_RANDOM
+          && n * int'(WORDS_PER_FRAME) > reset_cycle + 16 * int'(WORDS_PER_FRAME)) begin
+        resync_cycle[0] = n * int'(WORDS_PER_FRAME) + 3;
+      end
+      if (resync_cycle[1] < 0 && slot_kind[n] == KIND_GAPS && slot_valid[n]
+          && n * int'(WORDS_PER_FRAME) > reset_cycle) begin
+        resync_cycle[1] = n * int'(WORDS_PER_FRAME) + int'(LATENT_READY) - 1;
+      end
+    end
+    for (int n = 0; n < slots; n++) begin
+      for (int r = 0; r < RESYNCS; r++) begin
+        if (n * int'(WORDS_PER_FRAME) < resync_cycle[r]
+            && n * int'(WORDS_PER_FRAME) + int'(LATENT_READY) >= resync_cycle[r]) begin
+          slot_dropped[n] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit resync_dropped(int slot, int c);
+    for (int r = 0; r < RESYNCS; r++) begin
+      if (resync_cycle[r] >= 0 && c >= resync_cycle[r]
+          && slot * int'(WORDS_PER_FRAME) < resync_cycle[r]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Drivers
+  localparam int unsigned RESYNCS = 2;
+
   int cycle;
   int driven_epoch;
   int reset_cycle;
+  int resync_cycle[RESYNCS];
 
   function automatic bae_bank_t pack_bank(int epoch, int b);
     bae_bank_t packed_bank;
@@ -353,7 +391,7 @@ module bae_mac_tb;
     result.phase = PHASE_W'(c % WORDS_PER_FRAME);
     for (int r = 0; r < RECORDS; r++) begin
       if (slot - r >= 0 && slot - r < slots) begin
-        dropped = slot_dropped[slot-r] && c >= reset_cycle;
+        dropped = (slot_dropped[slot-r] && c >= reset_cycle) || resync_dropped(slot - r, c);
         result.records[r].valid = slot_valid[slot-r] && !dropped;
         result.records[r].bank = slot_bank[slot-r];
         result.records[r].frame_zero = 1'(draw());
@@ -394,7 +432,7 @@ module bae_mac_tb;
   // every FLIP_PERIOD cycles, away from the reset. The voters must hide each
   // flip, and upset_o must flag exactly the cycles that hold one.
   localparam int unsigned FLIP_PERIOD = 13;
-  localparam int unsigned FLIP_TARGETS = 8;
+  localparam int unsigned FLIP_TARGETS = 13;
 
   int flips;
   int flip_cycle = -1;
@@ -403,20 +441,27 @@ module bae_mac_tb;
   task automatic flip(int target);
     int row;
     int part;
-    int select;
+    int line;
+    int bank;
     row = flips % CONV_ROWS;
     part = flips % CONV_PARTS;
-    select = flips % DENSE_SELECTS;
+    line = flips % DENSE_LINES;
+    bank = flips % 2;
 
     case (target)
       0: u_dut.u_conv_layer.u_issue_select.g_copy[0].u_copy.q_q[row] ^= 1'b1;
       1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
-      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
       3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
-      4: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
-      5: u_dut.u_dense_layer.u_issue_valid.g_copy[2].u_copy.q_q ^= 1'b1;
-      6: u_dut.u_dense_layer.g_acc_restart[0].u_acc_restart.g_copy[0].u_copy.q_q ^= 1'b1;
-      default: u_dut.u_dense_layer.u_latent.u_enable.g_copy[1].u_copy.q_q ^= 1'b1;
+      4: u_dut.u_conv_layer.g_result[5].u_result.g_enable.u_enable.g_copy[1].u_copy.q_q ^= 1'b1;
+      5: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[line] ^= 1'b1;
+      6: u_dut.u_conv_layer.u_tree.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      7: u_dut.u_dense_layer.g_latent[0].u_latent.g_enable.u_enable.g_copy[0].u_copy.q_q ^= 1'b1;
+      8: u_dut.u_dense_layer.g_acc_select[0].u_acc_select.g_copy[1].u_copy.q_q[flips%8] ^= 1'b1;
+      9: u_dut.u_dense_layer.g_late[0].u_late.g_enable.u_enable.g_copy[2].u_copy.q_q[bank] ^= 1'b1;
+      10: u_dut.u_dense_layer.u_latent_shift.g_enable.u_enable.g_copy[0].u_copy.q_q[bank] ^= 1'b1;
+      11: u_dut.u_dense_layer.g_select[SELECT_LAST].u_issue_select.g_copy[0].u_copy.q_q[flips%13] ^= 1'b1;
+      default: u_dut.u_dense_layer.g_latent[3].u_latent.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
     endcase
   endtask
 
@@ -449,25 +494,35 @@ module bae_mac_tb;
   int latents_zero;
   int latents_inside;
 
+  // Latent k of each half is held for eight cycles from FIRST_READY + k, and all of them in
+  // cycle LATENT_READY of the frame
+  localparam int FIRST_READY = int'(LATENT_READY) - int'(WORDS_PER_FRAME) + 1;
+
   always @(negedge clk) begin
     int          slot;
+    int          step;
     bae_latent_t observed;
-    if (rst_n && cycle >= int'(LATENT_READY)) begin
+    if (rst_n && cycle >= int'(LATENT_READY)
+        && (cycle - int'(LATENT_READY)) % WORDS_PER_FRAME == 0) begin
       slot = (cycle - int'(LATENT_READY)) / WORDS_PER_FRAME;
       if (slot < slots && slot_valid[slot] && !slot_dropped[slot]) begin
-        checked_cycles++;
-        if ((cycle - int'(LATENT_READY)) % WORDS_PER_FRAME == 0) begin
-          checked[slot_kind[slot]]++;
-          for (int l = 0; l < LATENTS; l++) begin
-            case (expected[slot][l])
-              127: latents_high++;
-              -128: latents_low++;
-              0: latents_zero++;
-              default: latents_inside++;
-            endcase
-          end
-        end
+        checked[slot_kind[slot]]++;
         for (int l = 0; l < LATENTS; l++) begin
+          case (expected[slot][l])
+            127: latents_high++;
+            -128: latents_low++;
+            0: latents_zero++;
+            default: latents_inside++;
+          endcase
+        end
+      end
+    end
+    for (int l = 0; l < LATENTS; l++) begin
+      step = l % int'(WORDS_PER_FRAME);
+      if (rst_n && cycle >= FIRST_READY + step) begin
+        slot = (cycle - FIRST_READY - step) / WORDS_PER_FRAME;
+        if (slot < slots && slot_valid[slot] && !slot_dropped[slot]) begin
+          checked_cycles++;
           observed = latent[l];
           if ($isunknown(observed) || int'(observed) != expected[slot][l]) begin
             errors++;
@@ -523,9 +578,12 @@ module bae_mac_tb;
       valid_slots += int'(slot_valid[s] && !slot_dropped[s]);
       dropped_slots += int'(slot_valid[s] && slot_dropped[s]);
     end
-    $display("seed %0d, %0d slots, %0d valid frames, %0d dropped by the reset at cycle %0d", seed,
-             slots, valid_slots, dropped_slots, reset_cycle);
+    $display("seed %0d, %0d slots, %0d valid frames, %0d dropped by the reset at cycle %0d",
+             seed, slots, valid_slots, dropped_slots, reset_cycle);
+    $display("drops of the frames in flight at cycles %0d and %0d", resync_cycle[0],
+             resync_cycle[1]);
     if (dropped_slots == 0) $fatal(1, "FAIL: the reset hit no frame in flight");
+    if (resync_cycle[0] < 0 || resync_cycle[1] < 0) $fatal(1, "FAIL: a drop found no place");
     $display(
         "frames checked: random %0d, full scale %0d, all zero %0d, shift corners %0d, gaps %0d",
         checked[KIND_RANDOM], checked[KIND_FULL_SCALE], checked[KIND_ZERO], checked[KIND_SHIFTS],
@@ -535,9 +593,9 @@ module bae_mac_tb;
     if (latents_high == 0 || latents_low == 0 || latents_zero == 0 || latents_inside == 0) begin
       $fatal(1, "FAIL: a latent range was never checked");
     end
-    if (checked_cycles != valid_slots * int'(WORDS_PER_FRAME)) begin
+    if (checked_cycles != valid_slots * int'(WORDS_PER_FRAME * LATENTS)) begin
       $fatal(1, "FAIL: %0d latent cycles checked, %0d expected", checked_cycles,
-             valid_slots * int'(WORDS_PER_FRAME));
+             valid_slots * int'(WORDS_PER_FRAME * LATENTS));
     end
     for (int k = 0; k < KINDS; k++) begin
       if (checked[k] == 0) $fatal(1, "FAIL: no frame of kind %0d checked", k);
