@@ -485,6 +485,87 @@ module bae_mac_tb;
     end
   end
 
+  // Upsets in the datapath: a flipped live flag, a missed or an extra edge of
+  // one clock gate of the issue, tree or accumulator stage at ages 20 to 26 of
+  // a frame, and flips in the late weight copy and the latent shift copy while
+  // they are read. Each may spoil only one frame, and every later frame must
+  // be exact.
+  localparam int unsigned INJECT_PERIOD = 128;
+  localparam int unsigned INJECT_KINDS = 10;
+  localparam int unsigned MAX_INJECTIONS = 64;
+  localparam int unsigned FRAME_SPAN = LATENT_READY + WORDS_PER_FRAME;
+
+  int injections;
+  int inject_cycle[MAX_INJECTIONS];
+  int inject_kind[MAX_INJECTIONS];
+  bit slot_errored[MAX_SLOTS];
+
+  function automatic bit inject_allowed(int c);
+    for (int r = 0; r < RESYNCS; r++) begin
+      if (c > resync_cycle[r] - int'(FRAME_SPAN) && c < resync_cycle[r] + int'(FRAME_SPAN)) return 0;
+    end
+    return rst_n && c > int'(FRAME_SPAN) && injections < int'(MAX_INJECTIONS)
+        && (c < reset_cycle - int'(FRAME_SPAN) || c > reset_cycle + int'(RESET_CYCLES + FRAME_SPAN))
+        && c < (slots - 4) * int'(WORDS_PER_FRAME);
+  endfunction
+
+  // Age within the frame, 20 to 26, and the kind turn with each injection
+  function automatic bit inject_due(int c);
+    return c % INJECT_PERIOD == 20 + (c / INJECT_PERIOD) % 7 && inject_allowed(c);
+  endfunction
+
+  // Gate edges: the latch is overwritten while the clock is low, just before
+  // the edge that ends the cycle, and follows its enable again afterwards
+  always @(negedge clk) begin
+    #(CLOCK_PERIOD / 2 - 1);
+    if (inject_due(cycle)) begin
+      case (injections % INJECT_KINDS)
+        2: u_dut.u_dense_layer.g_issue_gate[5].u_issue.u_gate.enable_latched = 1'b0;
+        3: u_dut.u_dense_layer.g_issue_gate[1].u_issue.u_gate.enable_latched = 1'b1;
+        4: u_dut.u_dense_layer.g_tree_gate[2].u_tree.u_gate.enable_latched = 1'b0;
+        5: u_dut.u_dense_layer.g_tree_gate[7].u_tree.u_gate.enable_latched = 1'b1;
+        6: u_dut.u_dense_layer.g_acc_gate[4].u_acc.u_gate.enable_latched = 1'b0;
+        7: u_dut.u_dense_layer.g_acc_gate[0].u_acc.u_gate.enable_latched = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Flags and copies are flipped at the start of the cycle
+  always @(posedge clk) begin
+    #1;
+    if (inject_due(cycle)) begin
+      case (injections % INJECT_KINDS)
+        0: u_dut.u_dense_layer.g_issue_gate[3].u_issue.g_live.live_q ^= 1'b1;
+        1: u_dut.u_dense_layer.g_tree_gate[6].u_tree.g_live.live_q ^= 1'b1;
+        8: u_dut.u_dense_layer.g_late[0].u_late.group_q[injections%WEIGHT_W] ^= 1'b1;
+        9: u_dut.u_dense_layer.u_latent_shift.group_q[injections%2] ^= 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Counted once both blocks above have acted on the cycle. The RTL
+  // assertions describe an undisturbed datapath, so they rest until the frames
+  // in flight are out.
+  int assertions_back = -100;
+
+  always @(negedge clk) begin
+    #(CLOCK_PERIOD / 2 - 1);
+    #0.5;
+    if (inject_due(cycle)) begin
+      inject_cycle[injections] = cycle;
+      inject_kind[injections] = injections % INJECT_KINDS;
+      injections++;
+      assertions_back = cycle + int'(FRAME_SPAN);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inject_due(cycle + 1)) $assertoff;
+    if (cycle == assertions_back) $asserton;
+  end
+
   // Checker
   int checked[KINDS];
   int checked_cycles;
@@ -526,6 +607,7 @@ module bae_mac_tb;
           observed = latent[l];
           if ($isunknown(observed) || int'(observed) != expected[slot][l]) begin
             errors++;
+            slot_errored[slot] = 1'b1;
             if (errors <= 10) begin
               $display("ERROR cycle %0d slot %0d latent %0d: got %0d, expected %0d", cycle, slot,
                        l, observed, expected[slot][l]);
@@ -535,6 +617,43 @@ module bae_mac_tb;
       end
     end
   end
+
+  // Every frame that differs must lie in the window of one injection, and no
+  // injection may spoil more than one frame
+  task automatic check_injections();
+    int spoiled;
+    int effective;
+    bit covered;
+    effective = 0;
+    for (int i = 0; i < injections; i++) begin
+      spoiled = 0;
+      for (int n = 0; n < slots; n++) begin
+        if (slot_errored[n] && n * int'(WORDS_PER_FRAME) <= inject_cycle[i]
+            && n * int'(WORDS_PER_FRAME) + int'(FRAME_SPAN) > inject_cycle[i]) begin
+          spoiled++;
+          $display("injection of kind %0d in cycle %0d: frame %0d differs", inject_kind[i],
+                   inject_cycle[i], n);
+        end
+      end
+      effective += int'(spoiled > 0);
+      if (spoiled > 1) begin
+        $fatal(1, "FAIL: injection of kind %0d in cycle %0d spoiled %0d frames", inject_kind[i],
+               inject_cycle[i], spoiled);
+      end
+    end
+    for (int n = 0; n < slots; n++) begin
+      covered = 0;
+      for (int i = 0; i < injections; i++) begin
+        covered |= n * int'(WORDS_PER_FRAME) <= inject_cycle[i]
+            && n * int'(WORDS_PER_FRAME) + int'(FRAME_SPAN) > inject_cycle[i];
+      end
+      if (slot_errored[n] && !covered) $fatal(1, "FAIL: frame %0d differs with no upset", n);
+    end
+    $display("datapath upsets: %0d injected, %0d spoiled one frame, %0d latent mismatches",
+             injections, effective, errors);
+    if (injections < int'(INJECT_KINDS)) $fatal(1, "FAIL: only %0d datapath upsets", injections);
+    if (effective == 0) $fatal(1, "FAIL: no datapath upset was seen");
+  endtask
 
   // Sequence
   initial begin
@@ -603,7 +722,7 @@ module bae_mac_tb;
     $display("control upsets: %0d flips, %0d upset_o errors", flips, upset_errors);
     if (flips == 0) $fatal(1, "FAIL: no control upset was made");
     if (upset_errors != 0) $fatal(1, "FAIL: upset_o wrong in %0d cycles", upset_errors);
-    if (errors != 0) $fatal(1, "FAIL: %0d latent mismatches", errors);
+    check_injections();
     $display("PASS");
     $finish;
   end
