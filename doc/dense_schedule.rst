@@ -18,8 +18,8 @@ multipliers and the same number of P-input adder trees, one per group and half, 
 *row*.
 
 Nothing changes at the ports, in the registers or in the results. Only the cycles inside the MAC
-array in which a latent is computed move, and the output framer takes the latents 7 cycles later
-from a shorter wait in its buffer, so the latency stays exactly 40 cycles.
+array in which a latent is computed move, and the output framer assembles the frame 7 cycles later
+and keeps it for a shorter time in its buffer, so the latency stays exactly 40 cycles.
 
 Schedule
 ========
@@ -190,6 +190,14 @@ frame at phase *S* mod 8. ``records[n]`` is the frame whose phase 0 was *n* slot
      - 22 + *k*, loaded once
      - ``records[2]`` for *k* < 2, ``records[3]``, valid bit only
      - None, the shift comes from the latent shift register
+   * - Framer's assembly
+     - 30
+     - ``records[3]``, valid, bank and frame-zero
+     - None
+   * - Framer's send decision
+     - 44
+     - ``records[5]``, valid bit only
+     - None
 
 A bank is in use from a frame's phase 0 to 23 cycles later, and a write to it is refused in that
 window. The groups of positions 12 to 14 (group 5 in step 7, group 6 in steps 6 and 7, group 7 in
@@ -208,7 +216,11 @@ their nonzero flags. A multiplier whose activation is zero gets a zero weight as
 its operands hold for the whole frame. A position without a valid frame selects no weight, which
 zeroes every product of that group.
 
-The skip of the pipeline registers works as before, now per row:
+The skip of the pipeline registers works as before, but every gate and live flag now serves one
+group of rows or one latent step. The frame boundary moves through the groups, so in most cycles
+some groups hold frame *F* and the others frame *F* + 1, and a gate or flag shared between groups
+would hold two frames at once. The two rows of a group in the large build multiply the same
+activations and always belong to the same frame, so they share their gate and their flag.
 
 .. list-table::
    :header-rows: 1
@@ -220,16 +232,16 @@ The skip of the pipeline registers works as before, now per row:
    * - Activations of group *g*, per group
      - Age 11 + *g* of a valid frame
      - The multiplicands of the group for eight cycles
-   * - First adder levels, per issue gate
-     - A row of the gate has a valid frame and a nonzero activation
-     - Zero if the gate's live flag is clear
-   * - Row sums, per tree gate
-     - A row of the gate has a valid frame and its issue gate was live
-     - Zero for the accumulator if the gate's live flag is clear
-   * - Accumulators, per gate
-     - A latent of the gate has a valid frame, and it restarts or its selected row sum is live
+   * - First adder levels, per group
+     - A select line of the group is set and an activation of the group is nonzero
+     - Zero if the group's live flag is clear
+   * - Row sums, per group
+     - The group's first adder levels are live
+     - Zero for the accumulator if the group's live flag is clear
+   * - Accumulators, per latent step
+     - The step restarts or the row sum it takes is live
      - The latent requantization
-   * - Late weights, per group
+   * - Late weights, per group of rows
      - Age 23 of a valid frame
      - The weights of positions 12 to 14
    * - Latent shift
@@ -239,17 +251,25 @@ The skip of the pipeline registers works as before, now per row:
      - Age 22 + *k* of a valid frame
      - The framer's assembly at age 30
 
-A restart always loads the accumulator, because it still holds the previous frame's sum. A latent
-whose frame is not valid is not loaded and keeps its old value, which the framer never sends.
+The gates of the first adder levels, the row sums and the accumulators have no enable register of
+their own. Each opens on a condition built from voted controls and live flags: the group's select
+lines and nonzero flags, the group's issue live flag, and the step's restart line and the live flag
+of the row sum it takes. Every live flag therefore belongs to one frame in every cycle, and the
+accumulator of step *k* reads the flag of the group its rotation line selects.
+
+A restart always loads the accumulator, because it still holds the previous frame's sum, also when
+no frame is valid. A latent whose frame is not valid is not loaded and keeps its old value, which
+the framer never sends.
 
 Control groups
 ==============
 
 Every control is decoded from the sequencer's next view and registered in a triplicated group
 beside its loads, as in the Stage control document, and no group drives more than about a hundred
-loads. Each gated register group (``bae_gated_group``) holds its own enable register, its clock
-gate, its flops and, where the next stage needs it, its live flag. The paths below are inside
-``u_mac_array``, and the loads are those of one bit.
+loads. A gated register group (``bae_gated_group``) holds its clock gate, its flops, its live flag
+where the next stage needs one and, where its gate follows a decode of the view, the enable
+register ``g_enable.u_enable``. The paths below are inside ``u_mac_array``, and the loads are those
+of one bit.
 
 .. list-table::
    :header-rows: 1
@@ -267,22 +287,10 @@ gate, its flops and, where the next stage needs it, its live flag. The paths bel
      - 27, 1 / 13 to 16, 16
      - One line per position and bank, one per late position, for a valid frame
      - Weight multiplexers, 96 / 72
-   * - ``u_dense_layer.g_issue_gate[n].u_issue``
-     - 1, 1 / 4
-     - A row of the gate has a valid frame
-     - Gate of 120 / 192 flops
-   * - ``u_dense_layer.g_tree_gate[n].u_tree``
-     - 1, 1 / 2
-     - As the issue gate, one cycle later
-     - Gate of 120 / 144 flops
    * - ``u_dense_layer.g_acc_select[n].u_acc_select``
      - 8, 2 / 4
-     - Phase of the rotation, the line of latent *k* is its restart
+     - Phase of the rotation, the line of latent step *k* is its restart
      - Row sum multiplexers of 4 accumulators, 81 / 93
-   * - ``u_dense_layer.g_acc_gate[n].u_acc``
-     - 1, 1 / 2
-     - A latent of the gate has a valid frame
-     - Gate of 168 flops
    * - ``u_dense_layer.u_latent_shift``
      - 2, 1 / 1
      - Bank of the frame at age 21, if valid
@@ -296,10 +304,14 @@ gate, its flops and, where the next stage needs it, its live flag. The paths bel
      - Age 22 + *k* of a valid frame
      - Gate of 8 / 16 flops
 
-The conv layer keeps ``u_issue_select``, ``g_slot[j].u_issue_operand``, ``g_issue_gate[n].u_issue``,
-``u_tree`` and ``u_result_bank``. Before this change the dense layer of the small build held 24
-control bits and that of the large build 271. It now holds 58 and 318, and the conv layer 7 more in
-either build. The groups reload in every cycle.
+The select group of the small build holds the lines of every position, and a group of the large
+build holds the 16 lines of one row, fewer for groups 5 to 7, whose late positions need no bank
+line. The gates ``g_issue_gate[g].u_issue``, ``g_tree_gate[g].u_tree`` and ``g_acc_gate[k].u_acc``
+hold 15 / 96, 15 / 36 and 21 / 42 flops each and have no enable register. The conv layer keeps
+``u_issue_select``, ``g_slot[j].u_issue_operand``, ``g_issue_gate[n].u_issue``, ``u_tree`` and
+``u_result_bank``. Before this change the dense layer of the small build held 24 control bits and
+that of the large build 271. It now holds 55 and 310, and the conv layer 7 more in either build.
+The groups reload in every cycle.
 
 Latency
 =======
@@ -358,6 +370,29 @@ age 5.
 
 The frame now waits 14 cycles in the framer's buffer, where it waited 21.
 
+Framer
+======
+
+The framer takes the stage constants from ``bae_pkg`` as before, so its assembly moves to age 30
+(``FRAME_READY`` - 1) and reads the bank and frame-zero flag of ``records[3]``. Two of its rules
+depend on the gap between capture, assembly and send, and both change.
+
+Lane-error flag
+   Input capture holds the frame's lane-error flag from age 9 to 16, and the framer's flag flop
+   takes it at age 16 and holds it from 17 to 24, when the next frame's flag replaces it. That is
+   before the assembly at age 30, so a second flop takes the flag at age 24 (strobe
+   ``u_flag_hold_strobe``, the frame at age 24 valid) and holds it from 25 to 32. The header reads
+   the second flop.
+
+Buffer entry at the send decision
+   The pointer moves at every assembly slot, written or not, and a frame is written into the entry
+   the pointer names in its assembly cycle. Between the assembly at age 30 and the send decision at
+   age 44 the pointer moves twice (``SEND_LAG``, the number of assembly slots from age 30 up to age
+   43), so the send decision loads the entry two behind the pointer, which is the one written at
+   age 30. Before this change the lag was three, the whole buffer, and the pointer itself named the
+   entry. Three entries stay, although two would now do.
+
+
 RESYNC, re-phase and fast RESET
 ===============================
 
@@ -370,8 +405,8 @@ keep their multipliers still. The accumulators keep their partial sums until the
 next valid frame, which always loads.
 
 A re-phase moves the phase, and with it the position lines and the rotation, in the same cycle as
-the records, so the first frame after it starts every stage at step 0. A frame that starts in the
-cycle of a RESYNC effect or a re-phase has no earlier frame to mix with.
+the records, so the frame that starts at the re-phase begins every stage at step 0 and has no
+earlier frame to mix with. After a RESYNC the first frame starts at the next marker.
 
 A fast RESET clears every group to the decode of the reset view: phase 0 and no valid record, so no
 position line, no gate enable and no latent load is set. The rotation select comes out of reset on
@@ -394,16 +429,26 @@ next view, so a flipped copy is outvoted in the cycle it is wrong and overwritte
 and the mismatch counts in ``UPSETS``. An illegal sequencer encoding behaves as the Stage control
 document describes.
 
-The activation registers, the late weight register and the latent shift register join the datapath
-class. Each holds values of one frame only and is loaded again for the next, so an upset in one of
-them damages at most that frame, like an upset in any other datapath flop. The live flags stay
-datapath as before.
+The activation registers, the late weight register and the latent shift register are datapath.
+Each holds values of one frame only and is loaded again for the next, so an upset in one of them
+damages at most that frame. The weights and the dense shift stay protected in the banks, and the
+Upsets section of the interface specification names these per-frame copies with the MAC pipeline.
+
+The live flags are datapath too. Each belongs to one group or one latent step and so to one frame in
+every cycle. A flipped flag drops one row sum or lets a stale one through into the accumulator of
+one latent of that frame. A missed or extra edge of a gate of one group or step does the same to
+that frame. A missed edge of the row sum gate in step 0 leaves the sum of the previous step in
+place, which reaches only the new frame, because the old frame had already taken it.
 
 Verification
 ============
 
 The MAC unit testbench (``make unit-mac``) checks every latent of every frame against its own model
 in the cycles the latent is held, in both builds. Its frames alternate between the banks, the bank
-contents change at age 24 of the last frame that reads them, RESYNC-like drops clear the records of
-the frames in flight, a reset hits traffic, and single copies of every kind of group are flipped.
-The top-level cases check the link output against the model as before.
+contents change at age 24 of the last frame that reads them, drops like those of a RESYNC clear the
+records of the frames in flight, a reset hits traffic, and single copies of every kind of group are
+flipped. It also flips live flags, forces a missed or an extra edge on the gates of one group or
+step at ages 20 to 26, and flips bits of the late weight and latent shift copies while they are
+read, and then requires that at most one frame differs from the model and every later frame is
+exact. The top-level cases check the link output against the model as before, and the cases
+``lane_error_flag`` and ``buffer_order`` cover the framer's side.

@@ -9,7 +9,8 @@ first review and the rows marked S from the second. The rows marked C come from 
 later change, the stage control registers described in the Stage control document, which a reviewer
 who had no part in it checked against the specification before it was built. The rows marked U come
 from the same kind of review of the held registers clocked on change, described in the Power
-document. A row whose covering
+document. The rows marked D come from the review of the dense schedule described in the Dense
+schedule document, made on that page alone before the change was built. A row whose covering
 test does not pass yet is also listed under known issues in the README.
 
 .. list-table::
@@ -199,3 +200,37 @@ test does not pass yet is also listed under known issues in the README.
      - minor
      - None needed. The sequencer is not clocked on change.
      - Proof ``recovery`` (sequencer unchanged)
+   * - D1
+     - With the assembly at age 30, the framer's lane-error flag, loaded at age 16 and replaced at
+       age 24 by the next frame's, gives every frame the flag of the frame after it.
+     - critical
+     - A second flag flop takes the flag at age 24 and holds it to age 32, and the header reads it.
+       The Stage control document lists the new strobe ``u_flag_hold_strobe``.
+     - Top-level case ``lane_error_flag`` (one bad frame, two in a row, the last frame sent before
+       a RESYNC, with ``LANE_ERRORS`` and ``STICKY`` read back)
+   * - D2
+     - Live flags and clock gates shared by rows of several groups hold two frames in one cycle,
+       because the frame boundary moves through the groups, so one upset spoils two frames.
+     - major
+     - One gate and one live flag per group for the first adder levels and the row sums, and one
+       gate per latent step for the accumulators, which reads the flag of the group it selects.
+       The two rows of a group share activations and frame, so they share gate and flag.
+     - Unit test ``unit-mac`` (live flags flipped, missed and extra gate edges at ages 20 to 26,
+       at most one frame differing and every later frame exact)
+   * - D3
+     - The page does not say which buffer entry the send decision reads now that only one later
+       frame is written before it, and the Stage control tables still give the assembly at age 23.
+     - minor
+     - The send decision reads the entry ``SEND_LAG`` (two) assembly slots behind the pointer. The
+       page and the Stage control tables give the new ages and records.
+     - Top-level case ``buffer_order`` (re-phase one cycle early, RESYNC over the buffer, swap,
+       FRAME_ZERO); the framer's assertion ``a_buffer_depth``
+   * - D4
+     - The late weight and latent shift registers hold copies of bank items outside the banks'
+       triplication, which the specification's datapath list does not name.
+     - minor
+     - None in the RTL. Each copy serves one frame and is reloaded for the next, while the banks
+       stay triplicated and scrubbed. The Upsets section of the specification now names these
+       copies with the MAC pipeline.
+     - Unit test ``unit-mac`` (bits of both copies flipped while they are read, at most one frame
+       differing)

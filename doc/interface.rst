@@ -784,5 +784,8 @@ majority built from fixed cells so that its output cannot glitch. A flip in one 
 outvoted and is gone after at most two cycles. It is not counted in ``UPSETS``.
 
 The datapath is not triplicated: the raw and aligned lane words, the capture and operand
-registers, the MAC pipeline, the latents and the frame payload. An upset there corrupts at most
-the frame that passes through the flop, and the following frames are correct.
+registers, the MAC pipeline, the latents and the frame payload. The MAC pipeline includes the
+copies of dense weights and of ``DENSE_SHIFT`` that the MAC array takes from the bank for one frame
+and reloads for the next, while the banks themselves stay triplicated and scrubbed. An upset in the
+datapath corrupts at most the frame that passes through the flop, and the following frames are
+correct.
