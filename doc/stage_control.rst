@@ -57,9 +57,9 @@ These registers are control, so each is triplicated like the rest of control. A 
 one register with three copies in kept hierarchies and one voter, loaded in every cycle from the
 decode of ``seq_next``. A group drives at most about a hundred loads, and a control that reaches
 more loads is split into several groups with the same input, each placed beside its own loads. For
-example, the dense layer of the large build has one group per latent row, each driving the 72
-weight multiplexers of that row, while in the small build one group drives the 12 multiplexers of
-each of its eight rows. The conv layer has one group per set of about a dozen multiplier slots for
+example, the dense layer of the large build has one select group per row (one activation group
+and half), each driving the 72 weight multiplexers of that row, while in the small build one group
+drives the 12 multiplexers of each of its eight rows. The conv layer has one group per set of about a dozen multiplier slots for
 the operand isolation. A clock gate drives at most 256 flops, and each gate's enable comes from a
 voter of its own.
 
@@ -120,9 +120,14 @@ and the loads are those of one bit, counted in the RTL for the large and the sma
      - 1
      - Step 0 of the lane-error flag capture (start 16), frame valid
      - Enable of the flag flop
+   * - ``u_flag_hold_strobe``
+     - 1
+     - Step 0 of the flag hold (start 24), frame valid
+     - Enable of the second flag flop, which the header reads
    * - ``u_assembly``
      - 4
-     - Slot (step 0), write (step 0 and valid), bank and frame-zero flag of the assembly (start 23)
+     - Slot (step 0), write (step 0 and valid), bank and frame-zero flag of the assembly (start 30,
+       ``records[3]``)
      - Buffer pointer, the 16 multiplexers of the frame counter for write and for frame-zero,
        header bank bit
    * - ``g_entry[i].u_gate_enable``, *i* = 0 to 2
@@ -142,10 +147,14 @@ and the loads are those of one bit, counted in the RTL for the large and the sma
      - Send decision, or a frame being sent and not in its last word
      - Clock gate of the output shift register, 160 / 96 flops
 
-In the large build input capture holds 14 groups (29 bits) and the framer 9 groups (12 bits). In
-the small build they hold 12 groups (27 bits) and 8 groups (11 bits). The calibration shift is
+In the large build input capture holds 14 groups (29 bits) and the framer 10 groups (13 bits). In
+the small build they hold 12 groups (27 bits) and 9 groups (12 bits). The calibration shift is
 picked by an AND-OR of the 16 select lines, and the operand register is split into one gated
 group per lane, so no gate drives more than 160 flops.
+
+The send decision loads the buffer entry ``SEND_LAG`` assembly slots behind the pointer, two with
+the assembly at start 30, which is the entry the frame was written into. The Dense schedule
+document gives the reasons for the second flag flop and the lag.
 
 The framer starts a frame when the send strobe is set, ``seq.run`` of the current view is 1, and
 the previous frame is in its last word or done. ``seq.run`` comes from the sequencer's voted state
@@ -176,10 +185,11 @@ Cases at the edges
 ==================
 
 Layer transition
-   At step 7 of the dense layer for frame *F* and step 0 for frame *F* + 1 the registered bank
-   select and the accumulator restart change together, one cycle after they were decoded. A flip
-   in one copy of either group in that cycle is outvoted and does not change which frame's bank
-   the row reads.
+   The dense layer has no single transition between frames. Group *g* moves from frame *F* to
+   *F* + 1 at age 12 + *g* of *F* + 1, and the accumulator of latent step *k* restarts at age 14 +
+   *k*, so in most cycles some groups work on *F* and the others on *F* + 1. Each group reads the
+   position lines of its own frame, and a flip in one copy of a select or rotation group is
+   outvoted in the cycle it occurs. The Dense schedule document gives the groups of the MAC array.
 
 Bank swap
    A swap at phase 0 changes the bank of the newest record in the next view, so the stage that
