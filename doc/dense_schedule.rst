@@ -13,7 +13,7 @@ The dense layer now does the same. Activation group *g* (the P conv outputs of c
 eight cycles, one frame slot. The P multipliers of a group each keep their activation and step
 through the eight latents of a half, one latent per cycle. The large build has two halves (latents
 0 to 7 and 8 to 15) and so two sets of P multipliers per group, the small build one. A multiplier
-whose activation is zero stays still for the whole frame. The build keeps 192 (small: 16)
+whose activation is zero stays still for the whole frame. The large build keeps 192 (small: 16)
 multipliers and the same number of P-input adder trees, one per group and half, which we call a
 *row*.
 

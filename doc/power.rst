@@ -6,8 +6,9 @@ Most of the power of Baelo-AE goes into flops that are clocked in every cycle. W
 input most channels are zero, and the multipliers see isolated operands whenever their activation
 is zero. The MAC array therefore also skips the pipeline registers of a stage in the cycles in
 which that stage can only receive zeros, and the dense layer shares its weight select registers
-between latent rows wherever the load limit allows it. Triplicated registers that hold for long
-stretches clock each copy only when its next value differs from what it holds.
+between rows wherever the load limit allows it. The dense layer holds each group of activations for
+a frame slot, so its multipliers change only their weights. Triplicated registers that hold for
+long stretches clock each copy only when its next value differs from what it holds.
 
 Zero skip in the MAC array
 ==========================
@@ -30,14 +31,14 @@ so a skipped register may keep a stale value without harm.
    * - Conv adder tree
      - The frame is valid and an issue gate was live
      - The tree sum, or zero for the requantization if the tree was skipped
-   * - Dense products
-     - The frame is valid and one of the P activations of the cycle is nonzero
-     - The partial sums
-   * - Dense adder tree, per clock gate
-     - The frame is valid and the products were loaded
-     - The tree sum, or zero for the accumulator if the gate's live flag is clear
-   * - Dense accumulators, per clock gate
-     - The frame is valid, and the accumulator restarts or a tree row of the gate was live
+   * - Dense first adder levels, per activation group
+     - A select line of the group is set and one of its P activations is nonzero
+     - The tree sum, or zero if the group's live flag is clear
+   * - Dense row sums, per activation group
+     - The group's first adder levels were loaded
+     - The accumulator input, or zero if the group's live flag is clear
+   * - Dense accumulators, per latent step
+     - The accumulator restarts or the row sum it takes is live
      - The latent requantization, as before
 
 The accumulator must load on every restart, because it may still hold the previous frame's sum.
@@ -59,7 +60,26 @@ The dense layer's weight select was one triplicated group per latent row. A row 
 build has 12 weight multiplexers per select line, so the rows now share a group up to the limit of
 about a hundred loads that applies to every stage control. The small build has one group of eight
 rows (96 loads) where it had eight groups, which removes 336 flops. The large build keeps one group
-per row (72 loads).
+per row (72 loads). With the held activations below, a row is one activation group and half, and
+the small build's shared group holds 27 lines.
+
+Held activations in the dense layer
+===================================
+
+The dense layer used to form an outer product, so every live multiplier saw a new activation and a
+new weight in every cycle. It now holds each group of P activations for a frame slot in a register
+of the conv layer, and each multiplier steps through the weights of the eight latents of its half,
+as the Dense schedule document describes. A multiplier changes only its weight, and one whose
+activation is zero holds both operands for the whole frame. The multipliers and adder trees keep
+their number and size, the latents are ready 7 cycles later, and the framer's shorter buffer wait
+keeps the latency at 40 cycles.
+
+The change adds the activation registers (8 groups of P activations, loaded once a frame each, so
+they load as many flops per cycle as the single register they replace), a small rotating select in
+front of each accumulator, a copy of the late weights and of the dense shift that keeps every bank
+read inside the bank-in-use window, and one gate and live flag per activation group or latent step.
+The latter have no enable register of their own, so the dense layer's control groups grow only by
+the rotation select and the per-step latent loads.
 
 Held registers clocked on change
 ================================

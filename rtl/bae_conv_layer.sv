@@ -19,6 +19,7 @@ module bae_conv_layer
     input bae_act_t [CHANNELS-1:0] operand_i,
     input bae_weight_t [1:0][FILTERS-1:0][TAPS-1:0] weight_i,
     input bae_shift_t [1:0] shift_i,
+    input logic [WORDS_PER_FRAME-1:0] phase_i,
     output bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] activation_o,
     output logic [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] nonzero_o,
     output logic upset_o
@@ -109,12 +110,6 @@ module bae_conv_layer
     if (stage_record(view, CONV_ISSUE_START).valid) begin
       part_select[int'(stage_step(view, CONV_ISSUE_START))%PARTS] = 1'b1;
     end
-  endfunction
-
-  // Load of the held activations of group g, in the step that computes them
-  function automatic logic result_load(input bae_seq_t view, input int unsigned group);
-    return stage_record(view, RESULT_STAGE).valid &&
-        int'(stage_step(view, RESULT_STAGE)) == int'(group);
   endfunction
 
   // Current view, rebuilt for the assertions
@@ -345,7 +340,6 @@ module bae_conv_layer
   logic                                result_bank_d;
   logic                                result_bank;
   logic                                bank_mismatch;
-  logic       [WORDS_PER_FRAME-1:0]    result_mismatch;
   bae_shift_t                          result_shift;
   bae_act_t   [ CONV_PER_CYCLE-1:0]    activation_d;
   logic       [ CONV_PER_CYCLE-1:0]    nonzero_d;
@@ -371,36 +365,38 @@ module bae_conv_layer
     end
   end
 
-  // The dense layer multiplies each group's activations for a whole frame
-  // slot and gates its weights with the flags, so both are held here.
+  // The dense layer multiplies each group's activations for a whole frame slot and gates its
+  // weights with the flags, so both are held here. Each group loads in the phase of its step,
+  // a voted line of the dense layer, also for a frame that is not valid, whose tree was skipped
+  // and so loads zeros.
+  logic [WORDS_PER_FRAME-1:0] result_load;
+
   for (genvar g = 0; g < WORDS_PER_FRAME; g++) begin : g_result
-    // Read by the assertions only
-    // verilator lint_off UNUSEDSIGNAL
-    logic load;
-    // verilator lint_on UNUSEDSIGNAL
+    assign result_load[g] = phase_i[(RESULT_STAGE+g)%WORDS_PER_FRAME];
 
     bae_gated_group #(
-        .WIDTH       ($bits(activation_d) + $bits(nonzero_d)),
-        .ENABLE_RESET(result_load(RESET_VIEW, g))
+        .WIDTH   ($bits(activation_d) + $bits(nonzero_d)),
+        .ENABLE_W(0)
     ) u_result (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .enable_d_i (result_load(seq_next_i, g)),
-        .condition_i(1'b1),
+        .enable_d_i (1'b0),
+        .condition_i(result_load[g]),
         .d_i        ({activation_d, nonzero_d}),
         .q_o        ({activation_o[g], nonzero_o[g]}),
-        .enable_o   (load),
         // verilator lint_off PINCONNECTEMPTY
+        .enable_o   (),
         .live_o     (),
+        .mismatch_o ()
         // verilator lint_on PINCONNECTEMPTY
-        .mismatch_o (result_mismatch[g])
     );
 
-    `BAE_ASSERT(a_result_follows_view, load == result_load(view_q, g), clk_i, rst_ni)
+    `BAE_ASSERT(a_result_in_step, result_load[g] == (int'(stage_step(view_q, RESULT_STAGE)) == g),
+                clk_i, rst_ni)
   end
 
   assign upset_o = select_mismatch || (|slot_mismatch) || (|issue_mismatch) || tree_mismatch ||
-      bank_mismatch || (|result_mismatch);
+      bank_mismatch;
 
   // Assertions
   `BAE_ASSERT_INIT(a_parts_fill_positions, PARTS * CONV_PER_CYCLE == POSITIONS)

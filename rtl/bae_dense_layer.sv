@@ -25,6 +25,7 @@ module bae_dense_layer
     input bae_weight_t [1:0][LATENTS-1:0][CONV_OUTPUTS-1:0] weight_i,
     input bae_shift_t [1:0] shift_i,
     output bae_latent_t [LATENTS-1:0] latent_o,
+    output logic [WORDS_PER_FRAME-1:0] phase_o,
     output logic upset_o
 );
 
@@ -64,12 +65,17 @@ module bae_dense_layer
   localparam int unsigned GATE_FLOPS = 256;
   // verilator lint_on UNUSEDPARAM
   localparam int unsigned SELECT_LOADS = 100;
-  localparam int unsigned SELECT_ROWS = group_size(ROWS, ROW_W, SELECT_LOADS);
   localparam int unsigned LATE_GROUP_ROWS = group_size(LATE_ROWS, ROW_W, SELECT_LOADS);
   localparam int unsigned ROTATION_ROWS = group_size(LATENTS, TREE_W, SELECT_LOADS);
-  localparam int unsigned SELECT_GROUPS = (ROWS + SELECT_ROWS - 1) / SELECT_ROWS;
   localparam int unsigned LATE_GROUPS = (LATE_ROWS + LATE_GROUP_ROWS - 1) / LATE_GROUP_ROWS;
   localparam int unsigned ROTATIONS = (LATENTS + ROTATION_ROWS - 1) / ROTATION_ROWS;
+  localparam int unsigned RECORD_ROWS = group_size(ROWS, GROUPS, SELECT_LOADS);
+  localparam int unsigned RECORD_GROUPS = (ROWS + RECORD_ROWS - 1) / RECORD_ROWS;
+
+  // Records of the frames in the dense issue stage
+  localparam int unsigned RECORD_FIRST = DENSE_ISSUE_START / WORDS_PER_FRAME;
+  localparam int unsigned RECORD_COUNT =
+      (DENSE_ISSUE_START + 2 * WORDS_PER_FRAME - 2) / WORDS_PER_FRAME - RECORD_FIRST + 1;
 
   typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef partial_t [PARTIALS-1:0] partials_t;
@@ -77,6 +83,8 @@ module bae_dense_layer
   typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [LINES-1:0] lines_t;
   typedef bae_weight_t [CONV_PER_CYCLE-1:0] weights_t;
+  typedef logic [WORDS_PER_FRAME-1:0] phase_lines_t;
+  typedef logic [RECORD_COUNT-1:0][1:0] record_lines_t;
 
   // First levels of the balanced tree, neighbours added pairwise
   function automatic partials_t first_levels(input bae_product_t [CONV_PER_CYCLE-1:0] products);
@@ -149,25 +157,6 @@ module bae_dense_layer
     end
   endfunction
 
-  // Lines a select group needs: the positions of its first to its last group
-  function automatic int unsigned first_group(input int unsigned first_row, input int unsigned count);
-    int unsigned lowest;
-    lowest = GROUPS - 1;
-    for (int unsigned r = first_row; r < first_row + count; r++) begin
-      if (r / HALVES < lowest) lowest = r / HALVES;
-    end
-    return lowest;
-  endfunction
-
-  function automatic int unsigned last_group(input int unsigned first_row, input int unsigned count);
-    int unsigned highest;
-    highest = 0;
-    for (int unsigned r = first_row; r < first_row + count; r++) begin
-      if (r / HALVES > highest) highest = r / HALVES;
-    end
-    return highest;
-  endfunction
-
   // Late weight slice of group g at late position q
   function automatic int unsigned late_slice(input int unsigned g, input int unsigned q);
     int unsigned slice;
@@ -205,30 +194,38 @@ module bae_dense_layer
     return 0;
   endfunction
 
-  // Bank lines of a frame at one age, none if it is not valid
-  function automatic logic [1:0] bank_lines(input bae_seq_t view, input int unsigned age);
-    bae_record_t record;
-    record = view.records[age/WORDS_PER_FRAME];
-    bank_lines = '0;
-    if (int'(view.phase) == int'(age % WORDS_PER_FRAME) && record.valid) begin
-      bank_lines[record.bank] = 1'b1;
+  // Current phase, one-hot
+  function automatic phase_lines_t phase_lines(input bae_seq_t view);
+    phase_lines = '0;
+    phase_lines[view.phase] = 1'b1;
+  endfunction
+
+  // Bank lines of each record of the issue stage, none for a frame that is not valid
+  function automatic record_lines_t record_lines(input bae_seq_t view);
+    record_lines = '0;
+    for (int unsigned r = 0; r < RECORD_COUNT; r++) begin
+      if (view.records[RECORD_FIRST+r].valid) begin
+        record_lines[r][view.records[RECORD_FIRST+r].bank] = 1'b1;
+      end
     end
   endfunction
 
-  // Rotation: line i is set when accumulator k takes group (i - k) mod 8, so line k is its restart
-  function automatic logic [GROUPS-1:0] rotation(input bae_seq_t view);
-    rotation = '0;
-    rotation[(int'(view.phase)+GROUPS-ACC_STAGE%GROUPS)%GROUPS] = 1'b1;
+  // Bank lines of the frame at one age, from the voted phase and record lines
+  function automatic logic [1:0] bank_at(input phase_lines_t phase, input record_lines_t records,
+                                         input int unsigned age);
+    return records[age/WORDS_PER_FRAME-RECORD_FIRST] & {2{phase[age%WORDS_PER_FRAME]}};
   endfunction
 
-  function automatic logic latent_load(input bae_seq_t view, input int unsigned step);
-    return stage_record(view, LATENT_STAGE + step).valid &&
-        stage_step(view, LATENT_STAGE + step) == '0;
+  // Lines of the positions of one group
+  function automatic lines_t group_mask(input int unsigned group);
+    group_mask = '0;
+    for (int unsigned q = group; q < group + GROUPS; q++) begin
+      group_mask[line_index(q, 0)] = 1'b1;
+      if (q < BANK_POSITIONS) group_mask[line_index(q, 1)] = 1'b1;
+    end
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam lines_t RESET_LINES = position_lines(RESET_VIEW);
 
   // Current view, rebuilt for the assertions
 `ifdef BAE_ASSERTIONS_ON
@@ -246,54 +243,59 @@ module bae_dense_layer
   end
 `endif
 
-  // Weight select, one group per set of rows
-  lines_t                     lines_d;
-  lines_t [SELECT_GROUPS-1:0] select_lines;
-  logic   [SELECT_GROUPS-1:0] select_mismatch;
+  // Phase and record lines. Each stage control of the layer is the AND of a
+  // voted phase line and a voted record line, so two small groups serve the
+  // weight selects, the rotation, the copies and the latent loads. The phase
+  // groups are split by the loads of the rotation, the record groups by rows.
+  phase_lines_t  [    ROTATIONS-1:0] phase_q;
+  logic          [    ROTATIONS-1:0] phase_mismatch;
+  record_lines_t [RECORD_GROUPS-1:0] record_q;
+  logic          [RECORD_GROUPS-1:0] record_mismatch;
 
-  assign lines_d = position_lines(seq_next_i);
-
-  for (genvar n = 0; n < SELECT_GROUPS; n++) begin : g_select
-    localparam int unsigned FIRST = n * SELECT_ROWS;
-    localparam int unsigned COUNT = group_count(n, SELECT_ROWS, ROWS);
-    localparam int unsigned LOW = line_index(first_group(FIRST, COUNT), 0);
-    localparam int unsigned HIGH = line_index(last_group(FIRST, COUNT) + GROUPS - 1, 1);
-
-    logic [HIGH-LOW:0] lines_q;
-
+  for (genvar n = 0; n < ROTATIONS; n++) begin : g_phase
     bae_tmr_reg #(
-        .WIDTH      (HIGH - LOW + 1),
-        .RESET_VALUE(RESET_LINES[HIGH:LOW])
-    ) u_issue_select (
+        .WIDTH      (GROUPS),
+        .RESET_VALUE(phase_lines(RESET_VIEW))
+    ) u_phase (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .d_i       (lines_d[HIGH:LOW]),
-        .q_o       (lines_q),
-        .mismatch_o(select_mismatch[n])
+        .d_i       (phase_lines(seq_next_i)),
+        .q_o       (phase_q[n]),
+        .mismatch_o(phase_mismatch[n])
     );
 
-    always_comb begin
-      select_lines[n] = '0;
-      select_lines[n][HIGH:LOW] = lines_q;
-    end
-
-    `BAE_ASSERT(a_select_follows_view, lines_q == view_lines[HIGH:LOW], clk_i, rst_ni)
+    `BAE_ASSERT(a_phase_follows_view, phase_q[n] == phase_lines(view_q), clk_i, rst_ni)
   end
+
+  for (genvar n = 0; n < RECORD_GROUPS; n++) begin : g_record
+    bae_tmr_reg #(
+        .WIDTH      ($bits(record_lines_t)),
+        .RESET_VALUE(record_lines(RESET_VIEW))
+    ) u_record (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (record_lines(seq_next_i)),
+        .q_o       (record_q[n]),
+        .mismatch_o(record_mismatch[n])
+    );
+
+    `BAE_ASSERT(a_record_follows_view, record_q[n] == record_lines(view_q), clk_i, rst_ni)
+  end
+
+  assign phase_o = phase_q[0];
 
   // Late weights, copied in the last cycle of the bank-in-use window. Row lr is slice lr % SLICES
   // of half lr / SLICES.
   weights_t [LATE_ROWS-1:0] late_weight;
-  logic     [LATE_GROUPS-1:0] late_mismatch;
-  logic     [1:0] late_lines_d;
-
-  assign late_lines_d = bank_lines(seq_next_i, LATE_STAGE);
 
   for (genvar n = 0; n < LATE_GROUPS; n++) begin : g_late
     localparam int unsigned FIRST = n * LATE_GROUP_ROWS;
     localparam int unsigned COUNT = group_count(n, LATE_GROUP_ROWS, LATE_ROWS);
 
-    logic     [      1:0] bank_q;
+    logic     [      1:0] bank;
     weights_t [COUNT-1:0] copy_d;
+
+    assign bank = bank_at(phase_q[n%ROTATIONS], record_q[n%RECORD_GROUPS], LATE_STAGE);
 
     for (genvar i = 0; i < COUNT; i++) begin : g_late_row
       localparam int unsigned SLICE = (FIRST + i) % LATE_SLICES;
@@ -302,29 +304,26 @@ module bae_dense_layer
       localparam int unsigned LATENT = HALF * GROUPS + late_position_of(SLICE) - GROUP;
 
       assign copy_d[i] = (weight_i[0][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] &
-                          {ROW_W{bank_q[0]}}) |
-          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{bank_q[1]}});
+                          {ROW_W{bank[0]}}) |
+          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{bank[1]}});
     end
 
     bae_gated_group #(
-        .WIDTH       (COUNT * ROW_W),
-        .ENABLE_W    (2),
-        .ENABLE_RESET(bank_lines(RESET_VIEW, LATE_STAGE))
+        .WIDTH   (COUNT * ROW_W),
+        .ENABLE_W(0)
     ) u_late (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .enable_d_i (late_lines_d),
-        .condition_i(1'b1),
+        .enable_d_i (1'b0),
+        .condition_i(|bank),
         .d_i        (copy_d),
         .q_o        (late_weight[FIRST+:COUNT]),
-        .enable_o   (bank_q),
         // verilator lint_off PINCONNECTEMPTY
+        .enable_o   (),
         .live_o     (),
+        .mismatch_o ()
         // verilator lint_on PINCONNECTEMPTY
-        .mismatch_o (late_mismatch[n])
     );
-
-    `BAE_ASSERT(a_late_follows_view, bank_q == bank_lines(view_q, LATE_STAGE), clk_i, rst_ni)
   end
 
   // Multipliers. Each holds its group's activation for the frame and takes the weight of its
@@ -340,7 +339,23 @@ module bae_dense_layer
     logic     row_valid;
     weights_t selected;
 
-    assign lines = select_lines[r/SELECT_ROWS];
+    // Lines of the row's eight positions
+    always_comb begin
+      lines = '0;
+      for (int unsigned q = GROUP; q < GROUP + GROUPS; q++) begin
+        if (q < BANK_POSITIONS) begin
+          for (int unsigned b = 0; b < 2; b++) begin
+            lines[line_index(q, b)] = bank_at(
+                phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q)[b];
+          end
+        end else begin
+          lines[line_index(q, 0)] = |bank_at(
+              phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q);
+        end
+      end
+    end
+
+    `BAE_ASSERT(a_lines_follow_view, lines == (view_lines & group_mask(GROUP)), clk_i, rst_ni)
 
     always_comb begin
       row_valid = 1'b0;
@@ -456,26 +471,17 @@ module bae_dense_layer
     );
   end
 
-  // Rotating select of the row sums
+  // Rotating select of the row sums: line i is set when latent step k takes
+  // group (i - k) mod 8, so line k is the step's restart
   logic  [ROTATIONS-1:0][GROUPS-1:0] rotation_q;
-  logic  [ROTATIONS-1:0]             rotation_mismatch;
   tree_t [   GROUPS-1:0][HALVES-1:0] taken;
   logic  [   GROUPS-1:0]             taken_live;
   logic  [   GROUPS-1:0]             restart;
 
-  for (genvar n = 0; n < ROTATIONS; n++) begin : g_acc_select
-    bae_tmr_reg #(
-        .WIDTH      (GROUPS),
-        .RESET_VALUE(rotation(RESET_VIEW))
-    ) u_acc_select (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (rotation(seq_next_i)),
-        .q_o       (rotation_q[n]),
-        .mismatch_o(rotation_mismatch[n])
-    );
-
-    `BAE_ASSERT(a_rotation_follows_view, rotation_q[n] == rotation(view_q), clk_i, rst_ni)
+  for (genvar n = 0; n < ROTATIONS; n++) begin : g_rotation
+    for (genvar i = 0; i < GROUPS; i++) begin : g_line
+      assign rotation_q[n][i] = phase_q[n][(i+ACC_STAGE)%GROUPS];
+    end
   end
 
   // Latent step k of a half takes the row sum of group g on line (g + k) mod 8. Its live flag
@@ -530,43 +536,39 @@ module bae_dense_layer
   end
 
   // Dense shift, copied before the bank-in-use window ends and held for the eight latent steps
-  logic       [1:0] shift_bank_q;
-  logic             shift_mismatch;
+  logic       [1:0] shift_bank;
   bae_shift_t       shift_d;
   bae_shift_t       shift_q;
+
+  assign shift_bank = bank_at(phase_q[0], record_q[0], SHIFT_STAGE);
 
   always_comb begin
     shift_d = '0;
     for (int unsigned b = 0; b < 2; b++) begin
-      shift_d |= shift_i[b] & {SHIFT_W{shift_bank_q[b]}};
+      shift_d |= shift_i[b] & {SHIFT_W{shift_bank[b]}};
     end
   end
 
   bae_gated_group #(
-      .WIDTH       (SHIFT_W),
-      .ENABLE_W    (2),
-      .ENABLE_RESET(bank_lines(RESET_VIEW, SHIFT_STAGE))
+      .WIDTH   (SHIFT_W),
+      .ENABLE_W(0)
   ) u_latent_shift (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_d_i (bank_lines(seq_next_i, SHIFT_STAGE)),
-      .condition_i(1'b1),
+      .enable_d_i (1'b0),
+      .condition_i(|shift_bank),
       .d_i        (shift_d),
       .q_o        (shift_q),
-      .enable_o   (shift_bank_q),
       // verilator lint_off PINCONNECTEMPTY
+      .enable_o   (),
       .live_o     (),
+      .mismatch_o ()
       // verilator lint_on PINCONNECTEMPTY
-      .mismatch_o (shift_mismatch)
   );
 
-  // Latents, each step loaded one cycle after its accumulator is complete
-  logic [GROUPS-1:0] latent_mismatch;
-
+  // Latents, each step loaded one cycle after its accumulator is complete, which is the cycle of
+  // its restart. A frame that is not valid loads a latent it never sends.
   for (genvar k = 0; k < GROUPS; k++) begin : g_latent
-    // verilator lint_off UNUSEDSIGNAL
-    logic load_q;
-    // verilator lint_on UNUSEDSIGNAL
     bae_latent_t [HALVES-1:0] latent_d;
     bae_latent_t [HALVES-1:0] latent_q;
 
@@ -577,31 +579,28 @@ module bae_dense_layer
     end
 
     bae_gated_group #(
-        .WIDTH       ($bits(latent_q)),
-        .ENABLE_RESET(latent_load(RESET_VIEW, k))
+        .WIDTH   ($bits(latent_q)),
+        .ENABLE_W(0)
     ) u_latent (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .enable_d_i (latent_load(seq_next_i, k)),
-        .condition_i(1'b1),
+        .enable_d_i (1'b0),
+        .condition_i(restart[k]),
         .d_i        (latent_d),
         .q_o        (latent_q),
-        .enable_o   (load_q),
         // verilator lint_off PINCONNECTEMPTY
+        .enable_o   (),
         .live_o     (),
+        .mismatch_o ()
         // verilator lint_on PINCONNECTEMPTY
-        .mismatch_o (latent_mismatch[k])
     );
 
     for (genvar h = 0; h < HALVES; h++) begin : g_half
       assign latent_o[h*GROUPS+k] = latent_q[h];
     end
-
-    `BAE_ASSERT(a_latent_follows_view, load_q == latent_load(view_q, k), clk_i, rst_ni)
   end
 
-  assign upset_o = (|select_mismatch) || (|late_mismatch) || (|rotation_mismatch) ||
-      shift_mismatch || (|latent_mismatch);
+  assign upset_o = (|phase_mismatch) || (|record_mismatch);
 
   // Assertions
   `BAE_ASSERT_INIT(a_halves_fill_latents, HALVES * GROUPS == LATENTS)
@@ -616,7 +615,10 @@ module bae_dense_layer
   `BAE_ASSERT_INIT(a_tree_gates_small, HALVES * TREE_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_acc_gates_small, HALVES * DENSE_ACC_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_late_groups_small, LATE_GROUP_ROWS * ROW_W <= GATE_FLOPS)
-  `BAE_ASSERT_INIT(a_reset_view_idle, position_lines(RESET_VIEW) == '0)
+  `BAE_ASSERT_INIT(a_reset_view_idle, record_lines(RESET_VIEW) == '0)
+  `BAE_ASSERT_INIT(a_records_cover_issue,
+                   RECORD_FIRST * WORDS_PER_FRAME <= DENSE_ISSUE_START &&
+                   (RECORD_FIRST + RECORD_COUNT) * WORDS_PER_FRAME > LATE_STAGE)
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_flag
     for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_activation
@@ -630,6 +632,6 @@ module bae_dense_layer
     `BAE_ASSERT(a_rows_live_together, row_active[r] == row_active[r/HALVES*HALVES], clk_i, rst_ni)
   end
 
-  `BAE_ASSERT(a_shift_follows_view, shift_bank_q == bank_lines(view_q, SHIFT_STAGE), clk_i, rst_ni)
+  `BAE_ASSERT_INIT(a_latents_at_restart, (LATENT_STAGE - ACC_STAGE) % GROUPS == 0)
 
 endmodule

@@ -33,6 +33,7 @@ module bae_mac_array
   // Layers
   bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_activation;
   logic     [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_nonzero;
+  logic     [WORDS_PER_FRAME-1:0]                     dense_phase;
   logic                          conv_upset;
   logic                          dense_upset;
 
@@ -43,6 +44,7 @@ module bae_mac_array
       .operand_i   (operand_i),
       .weight_i    (conv_weight),
       .shift_i     (conv_shift),
+      .phase_i     (dense_phase),
       .activation_o(conv_activation),
       .nonzero_o   (conv_nonzero),
       .upset_o     (conv_upset)
@@ -57,6 +59,7 @@ module bae_mac_array
       .weight_i    (dense_weight),
       .shift_i     (dense_shift),
       .latent_o    (latent_o),
+      .phase_o     (dense_phase),
       .upset_o     (dense_upset)
   );
 

@@ -11,8 +11,8 @@ module bae_mac_tb;
   localparam int unsigned REFERENCE_OUTPUTS = FILTERS * REFERENCE_POSITIONS;
   localparam int unsigned CONV_ROWS = 2 * FILTERS;
   localparam int unsigned CONV_PARTS = REFERENCE_POSITIONS / CONV_PER_CYCLE;
-  localparam int unsigned DENSE_LINES = 13;
-  localparam int unsigned SELECT_LAST = (LATENTS > WORDS_PER_FRAME) ? 2 * WORDS_PER_FRAME - 1 : 0;
+  localparam int unsigned PHASE_LAST = (LATENTS > WORDS_PER_FRAME) ? 3 : 1;
+  localparam int unsigned RECORD_LAST = (LATENTS > WORDS_PER_FRAME) ? 1 : 0;
 
   typedef enum logic [2:0] {
     WEIGHTS_RANDOM,
@@ -432,7 +432,7 @@ module bae_mac_tb;
   // every FLIP_PERIOD cycles, away from the reset. The voters must hide each
   // flip, and upset_o must flag exactly the cycles that hold one.
   localparam int unsigned FLIP_PERIOD = 13;
-  localparam int unsigned FLIP_TARGETS = 13;
+  localparam int unsigned FLIP_TARGETS = 9;
 
   int flips;
   int flip_cycle = -1;
@@ -441,27 +441,20 @@ module bae_mac_tb;
   task automatic flip(int target);
     int row;
     int part;
-    int line;
-    int bank;
     row = flips % CONV_ROWS;
     part = flips % CONV_PARTS;
-    line = flips % DENSE_LINES;
-    bank = flips % 2;
 
     case (target)
       0: u_dut.u_conv_layer.u_issue_select.g_copy[0].u_copy.q_q[row] ^= 1'b1;
       1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
       2: u_dut.u_conv_layer.g_issue_gate[0].u_issue.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
       3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
-      4: u_dut.u_conv_layer.g_result[5].u_result.g_enable.u_enable.g_copy[1].u_copy.q_q ^= 1'b1;
-      5: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[line] ^= 1'b1;
-      6: u_dut.u_conv_layer.u_tree.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
-      7: u_dut.u_dense_layer.g_latent[0].u_latent.g_enable.u_enable.g_copy[0].u_copy.q_q ^= 1'b1;
-      8: u_dut.u_dense_layer.g_acc_select[0].u_acc_select.g_copy[1].u_copy.q_q[flips%8] ^= 1'b1;
-      9: u_dut.u_dense_layer.g_late[0].u_late.g_enable.u_enable.g_copy[2].u_copy.q_q[bank] ^= 1'b1;
-      10: u_dut.u_dense_layer.u_latent_shift.g_enable.u_enable.g_copy[0].u_copy.q_q[bank] ^= 1'b1;
-      11: u_dut.u_dense_layer.g_select[SELECT_LAST].u_issue_select.g_copy[0].u_copy.q_q[flips%13] ^= 1'b1;
-      default: u_dut.u_dense_layer.g_latent[3].u_latent.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      4: u_dut.u_conv_layer.u_tree.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      5: u_dut.u_dense_layer.g_phase[0].u_phase.g_copy[1].u_copy.q_q[flips%8] ^= 1'b1;
+      6: u_dut.u_dense_layer.g_record[0].u_record.g_copy[2].u_copy.q_q[flips%6] ^= 1'b1;
+      7: u_dut.u_dense_layer.g_phase[PHASE_LAST].u_phase.g_copy[0].u_copy.q_q[flips%8] ^= 1'b1;
+      default:
+      u_dut.u_dense_layer.g_record[RECORD_LAST].u_record.g_copy[1].u_copy.q_q[(flips+3)%6] ^= 1'b1;
     endcase
   endtask
 
