@@ -230,7 +230,7 @@ activations and always belong to the same frame, so they share their gate and th
      - Loaded when
      - Read by the next stage as
    * - Activations of group *g*, per group
-     - Age 11 + *g* of a valid frame
+     - Age 11 + *g* of every frame slot, zeros for a frame that is not valid
      - The multiplicands of the group for eight cycles
    * - First adder levels, per group
      - A select line of the group is set and an activation of the group is nonzero
@@ -248,70 +248,70 @@ activations and always belong to the same frame, so they share their gate and th
      - Age 21 of a valid frame
      - The requantization of all eight latent steps
    * - Latents, per latent step *k*
-     - Age 22 + *k* of a valid frame
+     - Age 22 + *k* of every frame slot
      - The framer's assembly at age 30
 
-The gates of the first adder levels, the row sums and the accumulators have no enable register of
-their own. Each opens on a condition built from voted controls and live flags: the group's select
-lines and nonzero flags, the group's issue live flag, and the step's restart line and the live flag
-of the row sum it takes. Every live flag therefore belongs to one frame in every cycle, and the
+The gates of the first adder levels, the row sums and the accumulators open on a condition built
+from voted controls and live flags: the group's select lines and nonzero flags, the group's issue
+live flag, and the step's restart line and the live flag of the row sum it takes. Every live flag therefore belongs to one frame in every cycle, and the
 accumulator of step *k* reads the flag of the group its rotation line selects.
 
 A restart always loads the accumulator, because it still holds the previous frame's sum, also when
-no frame is valid. A latent whose frame is not valid is not loaded and keeps its old value, which
-the framer never sends.
+no frame is valid. A latent of a frame that is not valid is loaded with whatever its accumulator
+holds, and the framer never sends it.
 
 Control groups
 ==============
 
 Every control is decoded from the sequencer's next view and registered in a triplicated group
-beside its loads, as in the Stage control document, and no group drives more than about a hundred
-loads. A gated register group (``bae_gated_group``) holds its clock gate, its flops, its live flag
-where the next stage needs one and, where its gate follows a decode of the view, the enable
-register ``g_enable.u_enable``. The paths below are inside ``u_mac_array``, and the loads are those
+beside its loads, as in the Stage control document. The dense layer needs only two kinds of group.
+A phase group holds the current phase as eight one-hot lines, and a record group holds a line per
+bank for each of ``records[1]`` to ``records[3]``, set when that record is valid. Every control of
+the layer is the AND of one voted phase line and one voted record line, or a phase line alone:
+
+* the weight select line of position *q* and bank *b* is phase line (12 + *q*) mod 8 AND the line
+  of bank *b* of ``records[(12 + q) / 8]``, and a late position takes either bank line,
+* rotation line *i* is phase line (*i* + 14) mod 8, and line *k* is the restart of latent step *k*
+  and also the load of its latent register, one cycle after the accumulator is complete,
+* the late weight copy loads on phase line 7 AND a bank line of ``records[2]``, the latent shift
+  copy on phase line 5 AND a bank line of ``records[2]``,
+* the activation register of group *g* in the conv layer loads on phase line (11 + *g*) mod 8.
+
+The activation and latent registers therefore load in every frame slot, also for a frame that is
+not valid. Such a frame's activations are zeros, because its conv tree was skipped, and its latents
+are never sent. The AND gates sit after the voters, so a flipped copy is still outvoted before it
+can reach a load. The paths below are inside ``u_mac_array.u_dense_layer``, and the loads are those
 of one bit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 24 26
+   :widths: 30 18 26 26
 
    * - Group
      - Bits, groups (small / large)
      - Decoded from the view
      - Loads of one bit (small / large)
-   * - ``u_conv_layer.g_result[g].u_result``
-     - 1, 8 / 8
-     - Age 11 + *g* of a valid frame
-     - Gate of P activations and flags, 18 / 108 flops
-   * - ``u_dense_layer.g_select[n].u_issue_select``
-     - 27, 1 / 13 to 16, 16
-     - One line per position and bank, one per late position, for a valid frame
-     - Weight multiplexers, 96 / 72
-   * - ``u_dense_layer.g_acc_select[n].u_acc_select``
+   * - ``g_phase[n].u_phase``
      - 8, 2 / 4
-     - Phase of the rotation, the line of latent step *k* is its restart
-     - Row sum multiplexers of 4 accumulators, 81 / 93
-   * - ``u_dense_layer.u_latent_shift``
-     - 2, 1 / 1
-     - Bank of the frame at age 21, if valid
-     - Gate and multiplexer of 5 flops
-   * - ``u_dense_layer.g_late[n].u_late``
-     - 2, 1 / 12
-     - Bank of the frame at age 23, if valid
-     - Gate and multiplexers of 72 flops
-   * - ``u_dense_layer.g_latent[k].u_latent``
-     - 1, 8 / 8
-     - Age 22 + *k* of a valid frame
-     - Gate of 8 / 16 flops
+     - Phase, one-hot
+     - Row sum multiplexers and restarts of 4 accumulators, select AND gates of its rows, the copy
+       and latent gates, about 90 / 100
+   * - ``g_record[n].u_record``
+     - 6, 1 / 2
+     - Bank lines of ``records[1]`` to ``records[3]``, if valid
+     - Select AND gates of up to 8 rows, 64 / 64
 
-The select group of the small build holds the lines of every position, and a group of the large
-build holds the 16 lines of one row, fewer for groups 5 to 7, whose late positions need no bank
-line. The gates ``g_issue_gate[g].u_issue``, ``g_tree_gate[g].u_tree`` and ``g_acc_gate[k].u_acc``
-hold 15 / 96, 15 / 36 and 21 / 42 flops each and have no enable register. The conv layer keeps
-``u_issue_select``, ``g_slot[j].u_issue_operand``, ``g_issue_gate[n].u_issue``, ``u_tree`` and
-``u_result_bank``. Before this change the dense layer of the small build held 24 control bits and
-that of the large build 271. It now holds 55 and 310, and the conv layer 7 more in either build.
-The groups reload in every cycle.
+A gated register group (``bae_gated_group``) holds its clock gate, its flops and, where the next
+stage needs one, its live flag. In the MAC array's dense side its gate opens on a condition built
+from the lines above and from live flags, so it has no enable register of its own. The conv layer's
+pipeline groups keep theirs (``g_issue_gate[n].u_issue`` and ``u_tree``, each with
+``g_enable.u_enable``), and the conv layer keeps ``u_issue_select``, ``g_slot[j].u_issue_operand``
+and ``u_result_bank`` as before.
+
+Before this change the dense layer of the small build held 24 control bits and that of the large
+build 271. It now holds 22 and 44, and the conv layer one bit less, its result enable. A weight
+multiplexer line is now an AND gate that drives the multiplexers of its row, 12 / 72 loads, where a
+voted register bit drove them before. The groups reload in every cycle.
 
 Latency
 =======
@@ -398,8 +398,8 @@ RESYNC, re-phase and fast RESET
 
 At a RESYNC effect and at a re-phase the view shows no valid record for the frames in flight. Every
 position then selects no weight, so the groups of those frames multiply by zero, and no issue,
-tree, late weight, shift or latent register loads for them. Their latent registers keep their old
-values, and the framer drops those frames as before. Some activation registers still hold the
+tree, late weight or shift register loads for them. Their latent registers are loaded with
+whatever the accumulators hold, and the framer drops those frames as before. Some activation registers still hold the
 dropped frame's values until their group is loaded again, but with no weight selected they only
 keep their multipliers still. The accumulators keep their partial sums until the restart of the
 next valid frame, which always loads.
@@ -409,8 +409,7 @@ the records, so the frame that starts at the re-phase begins every stage at step
 earlier frame to mix with. After a RESYNC the first frame starts at the next marker.
 
 A fast RESET clears every group to the decode of the reset view: phase 0 and no valid record, so no
-position line, no gate enable and no latent load is set. The rotation select comes out of reset on
-the line of phase 0. The datapath registers are cleared by the same reset.
+select line and no copy load is set. The phase groups come out of reset on the line of phase 0. The datapath registers are cleared by the same reset.
 
 Bank swap
 =========
@@ -424,9 +423,9 @@ frame.
 Upsets
 ======
 
-Every control above is triplicated and reloaded every cycle from the decode of the sequencer's
+Both kinds of group are triplicated and reloaded every cycle from the decode of the sequencer's
 next view, so a flipped copy is outvoted in the cycle it is wrong and overwritten at the next edge,
-and the mismatch counts in ``UPSETS``. An illegal sequencer encoding behaves as the Stage control
+and the mismatch counts in ``UPSETS``. The AND gates behind the voters hold no state. An illegal sequencer encoding behaves as the Stage control
 document describes.
 
 The activation registers, the late weight register and the latent shift register are datapath.

@@ -78,8 +78,10 @@ The change adds the activation registers (8 groups of P activations, loaded once
 they load as many flops per cycle as the single register they replace), a small rotating select in
 front of each accumulator, a copy of the late weights and of the dense shift that keeps every bank
 read inside the bank-in-use window, and one gate and live flag per activation group or latent step.
-The latter have no enable register of their own, so the dense layer's control groups grow only by
-the rotation select and the per-step latent loads.
+A first version gave each new gate and select its own triplicated register and drew more than
+before, because a copy flop clocked in every cycle costs about 3.5 uW in this build. The dense
+layer now takes every control from the AND of a voted phase line and a voted record line, so it
+holds 22 control bits in the small build where it held 24.
 
 Held registers clocked on change
 ================================
