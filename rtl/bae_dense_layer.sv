@@ -8,9 +8,9 @@
 // sums of a half into the accumulators of its latents, each of which restarts with group 0 and is
 // rounded into its latent register one cycle after group 7. Positions after the bank-in-use window
 // read a copy of their weights taken in its last cycle, and the dense shift is copied earlier too,
-// so no bank is read after that window. Every control is decoded from the sequencer's next view
-// into triplicated registers beside their loads, and every pipeline register group sits behind a
-// gate of its own.
+// so no bank is read after that window. Every control is the AND of a voted phase line and a voted
+// record line, both decoded from the sequencer's next view, and every pipeline register group of a
+// frame sits behind a gate of its own.
 module bae_dense_layer
   import bae_pkg::*;
 (
@@ -60,7 +60,7 @@ module bae_dense_layer
   localparam int unsigned LATE_SLICES = LATE_POSITIONS * (LATE_POSITIONS + 1) / 2;
   localparam int unsigned LATE_ROWS = LATE_SLICES * HALVES;
 
-  // Rows per clock gate and per select group, latents per gate and per rotation select
+  // Rows per late copy gate and per record group, latents per phase group
   // verilator lint_off UNUSEDPARAM
   localparam int unsigned GATE_FLOPS = 256;
   // verilator lint_on UNUSEDPARAM
