@@ -60,8 +60,8 @@ The dense layer's weight select was one triplicated group per latent row. A row 
 build has 12 weight multiplexers per select line, so the rows now share a group up to the limit of
 about a hundred loads that applies to every stage control. The small build has one group of eight
 rows (96 loads) where it had eight groups, which removes 336 flops. The large build keeps one group
-per row (72 loads). With the held activations below, a row is one activation group and half, and
-the small build's shared group holds 27 lines.
+per row (72 loads). With the held activations below, the select lines are AND gates of voted phase
+and record lines, as the Dense schedule document describes.
 
 Held activations in the dense layer
 ===================================
