@@ -268,9 +268,11 @@ module bae_dense_layer
   end
 
   for (genvar n = 0; n < RECORD_GROUPS; n++) begin : g_record
+    // The records change once a frame slot, so each copy is clocked on change
     bae_tmr_reg #(
-        .WIDTH      ($bits(record_lines_t)),
-        .RESET_VALUE(record_lines(RESET_VIEW))
+        .WIDTH          ($bits(record_lines_t)),
+        .RESET_VALUE    (record_lines(RESET_VIEW)),
+        .CLOCK_ON_CHANGE(1'b1)
     ) u_record (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -335,9 +337,8 @@ module bae_dense_layer
     localparam int unsigned GROUP = r / HALVES;
     localparam int unsigned HALF = r % HALVES;
 
-    lines_t   lines;
-    logic     row_valid;
-    weights_t selected;
+    lines_t lines;
+    logic   row_valid;
 
     // Lines of the row's eight positions
     always_comb begin
@@ -357,28 +358,31 @@ module bae_dense_layer
 
     `BAE_ASSERT(a_lines_follow_view, lines == (view_lines & group_mask(GROUP)), clk_i, rst_ni)
 
-    always_comb begin
-      row_valid = 1'b0;
-      selected  = '0;
-      for (int unsigned k = 0; k < GROUPS; k++) begin
-        if (GROUP + k < BANK_POSITIONS) begin
-          for (int unsigned b = 0; b < 2; b++) begin
-            row_valid |= lines[line_index(GROUP+k, b)];
-            selected |= weight_i[b][HALF*GROUPS+k][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] &
-                {ROW_W{lines[line_index(GROUP+k, b)]}};
-          end
-        end else begin
-          row_valid |= lines[line_index(GROUP+k, 0)];
-          selected |= late_weight[HALF*LATE_SLICES+late_slice(GROUP, GROUP + k)] &
-              {ROW_W{lines[line_index(GROUP+k, 0)]}};
-        end
-      end
-    end
+    assign row_valid = |lines;
 
+    // The lines of each multiplier are cut while its activation is zero, so
+    // its weight multiplexer stays still as well as its operands.
     for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_multiplier
+      lines_t      live_lines;
       bae_weight_t weight;
 
-      assign weight = nonzero_i[GROUP][j] ? selected[j] : '0;
+      assign live_lines = lines & {LINES{nonzero_i[GROUP][j]}};
+
+      always_comb begin
+        weight = '0;
+        for (int unsigned k = 0; k < GROUPS; k++) begin
+          if (GROUP + k < BANK_POSITIONS) begin
+            for (int unsigned b = 0; b < 2; b++) begin
+              weight |= weight_i[b][HALF*GROUPS+k][GROUP*CONV_PER_CYCLE+j] &
+                  {WEIGHT_W{live_lines[line_index(GROUP+k, b)]}};
+            end
+          end else begin
+            weight |= late_weight[HALF*LATE_SLICES+late_slice(GROUP, GROUP + k)][j] &
+                {WEIGHT_W{live_lines[line_index(GROUP+k, 0)]}};
+          end
+        end
+      end
+
       assign product[r][j] = $signed({1'b0, activation_i[GROUP][j]}) * weight;
 
 `ifdef BAE_ASSERTIONS_ON
