@@ -212,8 +212,9 @@ Zero skip
 =========
 
 The activation register of a group is loaded at age 11 + *g* with the frame's activations and
-their nonzero flags. A multiplier whose activation is zero gets a zero weight as well, so both of
-its operands hold for the whole frame. A position without a valid frame selects no weight, which
+their nonzero flags. The select lines of a multiplier whose activation is zero are cut by its flag,
+so it gets a zero weight and its weight multiplexer stays still as well, and both of its operands
+hold for the whole frame. A position without a valid frame selects no weight, which
 zeroes every product of that group.
 
 The skip of the pipeline registers works as before, but every gate and live flag now serves one
@@ -298,7 +299,7 @@ of one bit.
        and latent gates, about 90 / 100
    * - ``g_record[n].u_record``
      - 6, 1 / 2
-     - Bank lines of ``records[1]`` to ``records[3]``, if valid
+     - Bank lines of ``records[1]`` to ``records[3]``, if valid, clocked on change
      - Select AND gates of up to 8 rows, 64 / 64
 
 A gated register group (``bae_gated_group``) holds its clock gate, its flops and, where the next
