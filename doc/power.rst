@@ -262,6 +262,63 @@ runs. With two later fixes of the register file's read data, the released RTL sy
 70,920 cells and draws 9.31 mW. The large build's power on the released RTL comes only from the
 RTL-annotated run (Top-level verification, section Power).
 
+Held activations
+----------------
+
+The table below gives ``make power-small`` (activity from the Icarus run, checked by the model) on
+the released RTL and on three steps of the held-activation schedule: *First* with a triplicated
+enable or select register for every new gate and select, *Lines* with the dense layer's controls
+taken from phase and record lines, and *Cut* with the weight multiplexer lines of each multiplier
+cut while its activation is zero and the record lines clocked on change. Power is in mW.
+
+.. list-table:: Held activations, small build (mW)
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Unit or figure
+     - Before
+     - First
+     - Lines
+     - Cut
+   * - MAC array, total
+     - 5.823
+     - 6.376
+     - 5.865
+     - 5.661
+   * - MAC array, clock
+     - 2.014
+     - 2.549
+     - 2.124
+     - 2.059
+   * - MAC array, data
+     - 3.806
+     - 3.823
+     - 3.737
+     - 3.599
+   * - Output framer
+     - 0.828
+     - 0.872
+     - 0.872
+     - 0.872
+   * - Total
+     - 9.309
+     - 9.901
+     - 9.385
+     - 9.191
+   * - Cells, flops (``make synth-small``)
+     - 70,920, 8,682
+     - 72,994, 9,017
+     - 71,759, 8,894
+     - 71,232, 8,894
+
+The schedule saves 0.21 mW of data power in the small build's MAC array and costs 0.05 mW of clock
+power for its 8 activation registers, 24 per-group gates and 16 live flags, so the array draws
+5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add 0.04 mW. The
+small build draws 9.19 mW and still misses its target of 8 mW. The small build has only two
+activations per group and 16 dense multipliers, so most of its MAC power lies in the conv layer,
+the trees, the accumulators and the weight multiplexers. The large build has 192 dense multipliers
+and should gain more, but its power was not measured on this revision.
+
 Where the rest goes
 ===================
 
