@@ -311,9 +311,9 @@ cut while its activation is zero and the record lines clocked on change. Power i
      - 71,759, 8,894
      - 71,232, 8,894
 
-The schedule saves 0.21 mW of data power in the small build's MAC array and costs 0.05 mW of clock
-power for its 8 activation registers, 24 per-group gates and 16 live flags, so the array draws
-5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add 0.04 mW. The
+The schedule saves 0.21 mW of data power in the small build's MAC array, while the clock power of
+the array rises by 0.05 mW with the added gates, live flags and activation registers, so the array
+draws 5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add 0.04 mW. The
 small build draws 9.19 mW and still misses its target of 8 mW. The small build has only two
 activations per group and 16 dense multipliers, so most of its MAC power lies in the conv layer,
 the trees, the accumulators and the weight multiplexers. The large build has 192 dense multipliers
