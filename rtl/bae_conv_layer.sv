@@ -134,10 +134,10 @@ module bae_conv_layer
   assign view_step = stage_step(view_q, CONV_ISSUE_START);
   assign view_weight_row = weight_i[view_bank][int'(view_step)>>PART_BITS];
 
-  logic       view_tree_valid;
+  logic view_tree_valid;
   logic view_result_bank;
 
-  assign view_tree_valid = stage_record(view_q, TREE_STAGE).valid;
+  assign view_tree_valid  = stage_record(view_q, TREE_STAGE).valid;
   assign view_result_bank = stage_record(view_q, RESULT_STAGE).bank;
 `endif
 
@@ -337,12 +337,12 @@ module bae_conv_layer
   );
 
   // ReLU and requantization into the held register of each group
-  logic                                result_bank_d;
-  logic                                result_bank;
-  logic                                bank_mismatch;
-  bae_shift_t                          result_shift;
-  bae_act_t   [ CONV_PER_CYCLE-1:0]    activation_d;
-  logic       [ CONV_PER_CYCLE-1:0]    nonzero_d;
+  logic                            result_bank_d;
+  logic                            result_bank;
+  logic                            bank_mismatch;
+  bae_shift_t                      result_shift;
+  bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
+  logic       [CONV_PER_CYCLE-1:0] nonzero_d;
 
   assign result_bank_d = stage_record(seq_next_i, RESULT_STAGE).bank;
 

@@ -346,12 +346,12 @@ module bae_dense_layer
       for (int unsigned q = GROUP; q < GROUP + GROUPS; q++) begin
         if (q < BANK_POSITIONS) begin
           for (int unsigned b = 0; b < 2; b++) begin
-            lines[line_index(q, b)] = bank_at(
-                phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q)[b];
+            lines[line_index(q, b)] =
+                bank_at(phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q) [b];
           end
         end else begin
-          lines[line_index(q, 0)] = |bank_at(
-              phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q);
+          lines[line_index(q, 0)] =
+              |bank_at(phase_q[r%ROTATIONS], record_q[r/RECORD_ROWS], DENSE_ISSUE_START + q);
         end
       end
     end
@@ -377,7 +377,7 @@ module bae_dense_layer
                   {WEIGHT_W{live_lines[line_index(GROUP+k, b)]}};
             end
           end else begin
-            weight |= late_weight[HALF*LATE_SLICES+late_slice(GROUP, GROUP + k)][j] &
+            weight |= late_weight[HALF*LATE_SLICES+late_slice(GROUP, GROUP+k)][j] &
                 {WEIGHT_W{live_lines[line_index(GROUP+k, 0)]}};
           end
         end
@@ -402,7 +402,8 @@ module bae_dense_layer
       `BAE_ASSERT(a_operands_follow_view,
                   (view_valid && nonzero_i[GROUP][j] && GROUP + int'(view_step) < BANK_POSITIONS)
                       |-> weight == weight_i[view_bank][HALF*GROUPS+int'(view_step)][
-                      GROUP*CONV_PER_CYCLE+j], clk_i, rst_ni)
+                      GROUP*CONV_PER_CYCLE+j],
+                  clk_i, rst_ni)
     end
 
     assign row_active[r] = row_valid && (|nonzero_i[GROUP]);
@@ -612,17 +613,20 @@ module bae_dense_layer
   `BAE_ASSERT_INIT(a_sum_fits, DENSE_ACC_W >= PRODUCT_W + $clog2(CONV_OUTPUTS))
   `BAE_ASSERT_INIT(a_latents_after_last_group,
                    LATENT_READY == DENSE_ACC_START + 2 * WORDS_PER_FRAME - 1)
-  `BAE_ASSERT_INIT(a_late_positions_inside, BANK_POSITIONS >= GROUPS && BANK_POSITIONS < ISSUE_POSITIONS)
-  `BAE_ASSERT_INIT(a_copies_inside_window, SHIFT_STAGE < IN_USE_CYCLES && LATE_STAGE < IN_USE_CYCLES)
-  `BAE_ASSERT_INIT(a_last_record_kept, (DENSE_ISSUE_START + ISSUE_POSITIONS) / WORDS_PER_FRAME < RECORDS)
+  `BAE_ASSERT_INIT(a_late_positions_inside,
+                   BANK_POSITIONS >= GROUPS && BANK_POSITIONS < ISSUE_POSITIONS)
+  `BAE_ASSERT_INIT(a_copies_inside_window,
+                   SHIFT_STAGE < IN_USE_CYCLES && LATE_STAGE < IN_USE_CYCLES)
+  `BAE_ASSERT_INIT(a_last_record_kept,
+                   (DENSE_ISSUE_START + ISSUE_POSITIONS) / WORDS_PER_FRAME < RECORDS)
   `BAE_ASSERT_INIT(a_issue_gates_small, HALVES * PARTIALS * PARTIAL_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_tree_gates_small, HALVES * TREE_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_acc_gates_small, HALVES * DENSE_ACC_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_late_groups_small, LATE_GROUP_ROWS * ROW_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_reset_view_idle, record_lines(RESET_VIEW) == '0)
-  `BAE_ASSERT_INIT(a_records_cover_issue,
-                   RECORD_FIRST * WORDS_PER_FRAME <= DENSE_ISSUE_START &&
-                   (RECORD_FIRST + RECORD_COUNT) * WORDS_PER_FRAME > LATE_STAGE)
+  `BAE_ASSERT_INIT(
+      a_records_cover_issue,
+      RECORD_FIRST * WORDS_PER_FRAME <= DENSE_ISSUE_START && (RECORD_FIRST + RECORD_COUNT) * WORDS_PER_FRAME > LATE_STAGE)
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_flag
     for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_activation

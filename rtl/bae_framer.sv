@@ -171,7 +171,12 @@ module bae_framer
     counter_value = assembly_zero ? '0 : counter_q + 1'b1;
     counter_d = frame_write ? counter_value : counter_q;
 
-    header = '{sync: FRAME_SYNC, bank: assembly_bank, lane_error: lane_error_hold_q, reserved: '0};
+    header = '{
+        sync: FRAME_SYNC,
+        bank: assembly_bank,
+        lane_error: lane_error_hold_q,
+        reserved: '0
+    };
     body = {header, counter_value, LATENT_BITS'(0)};
     for (int l = 0; l < LATENTS; l++) begin
       body[(LATENTS-1-l)*LATENT_W+:LATENT_W] = latent_i[l];

@@ -34,8 +34,8 @@ module bae_mac_array
   bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_activation;
   logic     [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_nonzero;
   logic     [WORDS_PER_FRAME-1:0]                     dense_phase;
-  logic                          conv_upset;
-  logic                          dense_upset;
+  logic                                               conv_upset;
+  logic                                               dense_upset;
 
   bae_conv_layer u_conv_layer (
       .clk_i       (clk_i),

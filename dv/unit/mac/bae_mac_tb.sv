@@ -357,7 +357,7 @@ module bae_mac_tb;
   int cycle;
   int driven_epoch;
   int reset_cycle;
-  int resync_cycle[RESYNCS];
+  int resync_cycle [RESYNCS];
 
   function automatic bae_bank_t pack_bank(int epoch, int b);
     bae_bank_t packed_bank;
@@ -441,7 +441,7 @@ module bae_mac_tb;
   task automatic flip(int target);
     int row;
     int part;
-    row = flips % CONV_ROWS;
+    row  = flips % CONV_ROWS;
     part = flips % CONV_PARTS;
 
     case (target)
@@ -495,7 +495,8 @@ module bae_mac_tb;
 
   function automatic bit inject_allowed(int c);
     for (int r = 0; r < RESYNCS; r++) begin
-      if (c > resync_cycle[r] - int'(FRAME_SPAN) && c < resync_cycle[r] + int'(FRAME_SPAN)) return 0;
+      if (c > resync_cycle[r] - int'(FRAME_SPAN) && c < resync_cycle[r] + int'(FRAME_SPAN))
+        return 0;
     end
     return rst_n && c > int'(FRAME_SPAN) && injections < int'(MAX_INJECTIONS)
         && (c < reset_cycle - int'(FRAME_SPAN) || c > reset_cycle + int'(RESET_CYCLES + FRAME_SPAN))
@@ -548,7 +549,7 @@ module bae_mac_tb;
     #0.5;
     if (inject_due(cycle)) begin
       inject_cycle[injections] = cycle;
-      inject_kind[injections] = injections % INJECT_KINDS;
+      inject_kind[injections]  = injections % INJECT_KINDS;
       injections++;
       assertions_back = cycle + int'(FRAME_SPAN);
     end
@@ -690,8 +691,8 @@ module bae_mac_tb;
       valid_slots += int'(slot_valid[s] && !slot_dropped[s]);
       dropped_slots += int'(slot_valid[s] && slot_dropped[s]);
     end
-    $display("seed %0d, %0d slots, %0d valid frames, %0d dropped by the reset at cycle %0d",
-             seed, slots, valid_slots, dropped_slots, reset_cycle);
+    $display("seed %0d, %0d slots, %0d valid frames, %0d dropped by the reset at cycle %0d", seed,
+             slots, valid_slots, dropped_slots, reset_cycle);
     $display("drops of the frames in flight at cycles %0d and %0d", resync_cycle[0],
              resync_cycle[1]);
     if (dropped_slots == 0) $fatal(1, "FAIL: the reset hit no frame in flight");
