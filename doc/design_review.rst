@@ -10,8 +10,8 @@ later change, the stage control registers described in the Stage control documen
 who had no part in it checked against the specification before it was built. The rows marked U come
 from the same kind of review of the held registers clocked on change, described in the Power
 document. The rows marked D come from the review of the dense schedule described in the Dense
-schedule document, made on that page and the specification before the change was built. A row whose covering
-test does not pass yet is also listed under known issues in the README.
+schedule document, made on that page and the specification before the change was built. A row
+whose covering test does not pass yet is also listed under known issues in the README.
 
 .. list-table::
    :header-rows: 1
