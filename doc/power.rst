@@ -6,8 +6,9 @@ Most of the power of Baelo-AE goes into flops that are clocked in every cycle. W
 input most channels are zero, and the multipliers see isolated operands whenever their activation
 is zero. The MAC array therefore also skips the pipeline registers of a stage in the cycles in
 which that stage can only receive zeros, and the dense layer shares its weight select registers
-between latent rows wherever the load limit allows it. Triplicated registers that hold for long
-stretches clock each copy only when its next value differs from what it holds.
+between rows wherever the load limit allows it. The dense layer holds each group of activations for
+a frame slot, so its multipliers change only their weights. Triplicated registers that hold for
+long stretches clock each copy only when its next value differs from what it holds.
 
 Zero skip in the MAC array
 ==========================
@@ -30,14 +31,14 @@ so a skipped register may keep a stale value without harm.
    * - Conv adder tree
      - The frame is valid and an issue gate was live
      - The tree sum, or zero for the requantization if the tree was skipped
-   * - Dense products
-     - The frame is valid and one of the P activations of the cycle is nonzero
-     - The partial sums
-   * - Dense adder tree, per clock gate
-     - The frame is valid and the products were loaded
-     - The tree sum, or zero for the accumulator if the gate's live flag is clear
-   * - Dense accumulators, per clock gate
-     - The frame is valid, and the accumulator restarts or a tree row of the gate was live
+   * - Dense first adder levels, per activation group
+     - A select line of the group is set and one of its P activations is nonzero
+     - The tree sum, or zero if the group's live flag is clear
+   * - Dense row sums, per activation group
+     - The group's first adder levels were loaded
+     - The accumulator input, or zero if the group's live flag is clear
+   * - Dense accumulators, per latent step
+     - The accumulator restarts or the row sum it takes is live
      - The latent requantization, as before
 
 The accumulator must load on every restart, because it may still hold the previous frame's sum.
@@ -59,7 +60,28 @@ The dense layer's weight select was one triplicated group per latent row. A row 
 build has 12 weight multiplexers per select line, so the rows now share a group up to the limit of
 about a hundred loads that applies to every stage control. The small build has one group of eight
 rows (96 loads) where it had eight groups, which removes 336 flops. The large build keeps one group
-per row (72 loads).
+per row (72 loads). With the held activations below, the select lines are AND gates of voted phase
+and record lines, as the Dense schedule document describes.
+
+Held activations in the dense layer
+===================================
+
+The dense layer used to form an outer product, so every live multiplier saw a new activation and a
+new weight in every cycle. It now holds each group of P activations for a frame slot in a register
+of the conv layer, and each multiplier steps through the weights of the eight latents of its half,
+as the Dense schedule document describes. A multiplier changes only its weight, and one whose
+activation is zero holds both operands for the whole frame. The multipliers and adder trees keep
+their number and size, the latents are ready 7 cycles later, and the framer's shorter buffer wait
+keeps the latency at 40 cycles.
+
+The change adds the activation registers (8 groups of P activations, loaded once a frame each, so
+they load as many flops per cycle as the single register they replace), a small rotating select in
+front of each accumulator, a copy of the late weights and of the dense shift that keeps every bank
+read inside the bank-in-use window, and one gate and live flag per activation group or latent step.
+A first version gave each new gate and select its own triplicated register and drew more than
+before, because a copy flop clocked in every cycle costs about 3.5 uW in this build. The dense
+layer now takes every control from the AND of a voted phase line and a voted record line, so it
+holds 22 control bits in the small build where it held 24.
 
 Held registers clocked on change
 ================================
@@ -248,6 +270,63 @@ zero skip. The weight store was not changed, and its figure moved by 0.002 mW be
 runs. With two later fixes of the register file's read data, the released RTL synthesizes to
 70,920 cells and draws 9.31 mW. The large build's power on the released RTL comes only from the
 RTL-annotated run (Top-level verification, section Power).
+
+Held activations
+----------------
+
+The table below gives ``make power-small`` (activity from the Icarus run, checked by the model) on
+the released RTL and on three steps of the held-activation schedule: *First* with a triplicated
+enable or select register for every new gate and select, *Lines* with the dense layer's controls
+taken from phase and record lines, and *Cut* with the weight multiplexer lines of each multiplier
+cut while its activation is zero and the record lines clocked on change. Power is in mW.
+
+.. list-table:: Held activations, small build (mW)
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Unit or figure
+     - Before
+     - First
+     - Lines
+     - Cut
+   * - MAC array, total
+     - 5.823
+     - 6.376
+     - 5.865
+     - 5.661
+   * - MAC array, clock
+     - 2.014
+     - 2.549
+     - 2.124
+     - 2.059
+   * - MAC array, data
+     - 3.806
+     - 3.823
+     - 3.737
+     - 3.599
+   * - Output framer
+     - 0.828
+     - 0.872
+     - 0.872
+     - 0.872
+   * - Total
+     - 9.309
+     - 9.901
+     - 9.385
+     - 9.191
+   * - Cells, flops (``make synth-small``)
+     - 70,920, 8,682
+     - 72,994, 9,017
+     - 71,759, 8,894
+     - 71,232, 8,894
+
+The schedule saves 0.21 mW of data power in the small build's MAC array, while the clock power of
+the array rises by 0.05 mW with the added gates, live flags and activation registers, so the array
+draws 5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add 0.04 mW. The
+small build draws 9.19 mW and still misses its target of 8 mW. The small build has only two
+activations per group and 16 dense multipliers, so most of its MAC power lies in the conv layer,
+the trees, the accumulators and the weight multiplexers. The large build has 192 dense multipliers
+and should gain more, but its power was not measured on this revision.
 
 Where the rest goes
 ===================

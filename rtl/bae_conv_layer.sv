@@ -19,8 +19,9 @@ module bae_conv_layer
     input bae_act_t [CHANNELS-1:0] operand_i,
     input bae_weight_t [1:0][FILTERS-1:0][TAPS-1:0] weight_i,
     input bae_shift_t [1:0] shift_i,
-    output bae_act_t [CONV_PER_CYCLE-1:0] activation_o,
-    output logic [CONV_PER_CYCLE-1:0] nonzero_o,
+    input logic [WORDS_PER_FRAME-1:0] phase_i,
+    output bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] activation_o,
+    output logic [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] nonzero_o,
     output logic upset_o
 );
 
@@ -133,13 +134,11 @@ module bae_conv_layer
   assign view_step = stage_step(view_q, CONV_ISSUE_START);
   assign view_weight_row = weight_i[view_bank][int'(view_step)>>PART_BITS];
 
-  logic       view_tree_valid;
-  logic [1:0] view_result;
+  logic view_tree_valid;
+  logic view_result_bank;
 
-  assign view_tree_valid = stage_record(view_q, TREE_STAGE).valid;
-  assign view_result = {
-    stage_record(view_q, RESULT_STAGE).valid, stage_record(view_q, RESULT_STAGE).bank
-  };
+  assign view_tree_valid  = stage_record(view_q, TREE_STAGE).valid;
+  assign view_result_bank = stage_record(view_q, RESULT_STAGE).bank;
 `endif
 
   // Weight row
@@ -276,49 +275,28 @@ module bae_conv_layer
     localparam int unsigned FIRST = k * SLOTS_PER_GATE;
     localparam int unsigned COUNT = group_count(k, SLOTS_PER_GATE, CONV_PER_CYCLE);
 
-    logic               enable;
-    logic               live;
-    logic               gated_clk;
-    pairs_t [COUNT-1:0] group_q;
+    // Read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
+    logic enable;
+    // verilator lint_on UNUSEDSIGNAL
 
-    bae_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(stage_record(RESET_VIEW, CONV_ISSUE_START).valid)
-    ) u_issue_enable (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (issue_valid_d),
-        .q_o       (enable),
-        .mismatch_o(issue_mismatch[k])
+    // Slots whose taps all read zero are skipped
+    bae_gated_group #(
+        .WIDTH       (COUNT * $bits(pairs_t)),
+        .ENABLE_RESET(stage_record(RESET_VIEW, CONV_ISSUE_START).valid),
+        .LIVE_FLAG   (1'b1)
+    ) u_issue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (issue_valid_d),
+        .condition_i(|tap_live[FIRST+:COUNT]),
+        .d_i        (pair_d[FIRST+:COUNT]),
+        .q_o        (pair_q[FIRST+:COUNT]),
+        .enable_o   (enable),
+        .live_o     (issue_live_q[k]),
+        .mismatch_o (issue_mismatch[k])
     );
 
-    // Slots whose taps all read zero are skipped, and the flag marks the
-    // cycles in which the group was loaded
-    assign live = enable && (|tap_live[FIRST+:COUNT]);
-
-    bae_clock_gate u_issue_gate (
-        .clk_i   (clk_i),
-        .enable_i(live),
-        .gclk_o  (gated_clk)
-    );
-
-    always_ff @(posedge gated_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_q <= '0;
-      end else begin
-        group_q <= pair_d[FIRST+:COUNT];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        issue_live_q[k] <= 1'b0;
-      end else begin
-        issue_live_q[k] <= live;
-      end
-    end
-
-    assign pair_q[FIRST+:COUNT] = group_q;
     assign slot_live[FIRST+:COUNT] = {COUNT{issue_live_q[k]}};
 
     `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
@@ -326,26 +304,15 @@ module bae_conv_layer
 
   // Adder tree
   logic                               tree_valid_d;
+  // verilator lint_off UNUSEDSIGNAL
   logic                               tree_valid;
+  // verilator lint_on UNUSEDSIGNAL
   logic                               tree_mismatch;
-  logic                               tree_clk;
-  logic                               tree_live;
   logic                               tree_live_q;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
   assign tree_valid_d = stage_record(seq_next_i, TREE_STAGE).valid;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_record(RESET_VIEW, TREE_STAGE).valid)
-  ) u_tree_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (tree_valid_d),
-      .q_o       (tree_valid),
-      .mismatch_o(tree_mismatch)
-  );
 
   always_comb begin
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
@@ -353,56 +320,31 @@ module bae_conv_layer
     end
   end
 
-  assign tree_live = tree_valid && (|issue_live_q);
-
-  bae_clock_gate u_tree_gate (
-      .clk_i   (clk_i),
-      .enable_i(tree_live),
-      .gclk_o  (tree_clk)
+  bae_gated_group #(
+      .WIDTH       ($bits(sum_q)),
+      .ENABLE_RESET(stage_record(RESET_VIEW, TREE_STAGE).valid),
+      .LIVE_FLAG   (1'b1)
+  ) u_tree (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_d_i (tree_valid_d),
+      .condition_i(|issue_live_q),
+      .d_i        (sum_d),
+      .q_o        (sum_q),
+      .enable_o   (tree_valid),
+      .live_o     (tree_live_q),
+      .mismatch_o (tree_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tree_live_q <= 1'b0;
-    end else begin
-      tree_live_q <= tree_live;
-    end
-  end
-
-  always_ff @(posedge tree_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_q <= '0;
-    end else begin
-      sum_q <= sum_d;
-    end
-  end
-
-  // ReLU and requantization
-  logic                            result_valid_d;
-  logic                            result_valid;
-  logic       [               1:0] result_mismatch;
+  // ReLU and requantization into the held register of each group
   logic                            result_bank_d;
   logic                            result_bank;
-  logic                            result_clk;
+  logic                            bank_mismatch;
   bae_shift_t                      result_shift;
   bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
-  bae_act_t   [CONV_PER_CYCLE-1:0] activation_q;
   logic       [CONV_PER_CYCLE-1:0] nonzero_d;
-  logic       [CONV_PER_CYCLE-1:0] nonzero_q;
 
-  assign result_valid_d = stage_record(seq_next_i, RESULT_STAGE).valid;
-  assign result_bank_d  = stage_record(seq_next_i, RESULT_STAGE).bank;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_record(RESET_VIEW, RESULT_STAGE).valid)
-  ) u_result_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (result_valid_d),
-      .q_o       (result_valid),
-      .mismatch_o(result_mismatch[0])
-  );
+  assign result_bank_d = stage_record(seq_next_i, RESULT_STAGE).bank;
 
   bae_tmr_reg #(
       .WIDTH      (1),
@@ -412,7 +354,7 @@ module bae_conv_layer
       .rst_ni    (rst_ni),
       .d_i       (result_bank_d),
       .q_o       (result_bank),
-      .mismatch_o(result_mismatch[1])
+      .mismatch_o(bank_mismatch)
   );
 
   always_comb begin
@@ -423,28 +365,38 @@ module bae_conv_layer
     end
   end
 
-  bae_clock_gate u_result_gate (
-      .clk_i   (clk_i),
-      .enable_i(result_valid),
-      .gclk_o  (result_clk)
-  );
+  // The dense layer multiplies each group's activations for a whole frame slot and gates its
+  // weights with the flags, so both are held here. Each group loads in the phase of its step,
+  // a voted line of the dense layer, also for a frame that is not valid, whose tree was skipped
+  // and so loads zeros.
+  logic [WORDS_PER_FRAME-1:0] result_load;
 
-  always_ff @(posedge result_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      activation_q <= '0;
-      nonzero_q    <= '0;
-    end else begin
-      activation_q <= activation_d;
-      nonzero_q    <= nonzero_d;
-    end
+  for (genvar g = 0; g < WORDS_PER_FRAME; g++) begin : g_result
+    assign result_load[g] = phase_i[(RESULT_STAGE+g)%WORDS_PER_FRAME];
+
+    bae_gated_group #(
+        .WIDTH   ($bits(activation_d) + $bits(nonzero_d)),
+        .ENABLE_W(0)
+    ) u_result (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_d_i (1'b0),
+        .condition_i(result_load[g]),
+        .d_i        ({activation_d, nonzero_d}),
+        .q_o        ({activation_o[g], nonzero_o[g]}),
+        // verilator lint_off PINCONNECTEMPTY
+        .enable_o   (),
+        .live_o     (),
+        .mismatch_o ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    `BAE_ASSERT(a_result_in_step, result_load[g] == (int'(stage_step(view_q, RESULT_STAGE)) == g),
+                clk_i, rst_ni)
   end
 
-  // The dense layer gates hundreds of operands with these flags, so we
-  // register them here rather than decode them at the start of its stage.
-  assign activation_o = activation_q;
-  assign nonzero_o = nonzero_q;
   assign upset_o = select_mismatch || (|slot_mismatch) || (|issue_mismatch) || tree_mismatch ||
-      (|result_mismatch);
+      bank_mismatch;
 
   // Assertions
   `BAE_ASSERT_INIT(a_parts_fill_positions, PARTS * CONV_PER_CYCLE == POSITIONS)
@@ -457,7 +409,6 @@ module bae_conv_layer
   `BAE_ASSERT_INIT(a_result_gate_small, CONV_PER_CYCLE * (ACT_W + 1) <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_reset_view_idle, row_select(RESET_VIEW) == '0)
 
-  `BAE_ASSERT(a_result_held, !result_valid |=> $stable(activation_o), clk_i, rst_ni)
 
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_skip
     `BAE_ASSERT(a_skipped_slot_zero, !(|tap_live[j]) |-> pair_d[j] == '0, clk_i, rst_ni)
@@ -466,6 +417,6 @@ module bae_conv_layer
   // Each control holds the decode of the current view
   `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)
   `BAE_ASSERT(a_tree_follows_view, tree_valid == view_tree_valid, clk_i, rst_ni)
-  `BAE_ASSERT(a_result_follows_view, {result_valid, result_bank} == view_result, clk_i, rst_ni)
+  `BAE_ASSERT(a_result_bank_follows_view, result_bank == view_result_bank, clk_i, rst_ni)
 
 endmodule

@@ -1,6 +1,7 @@
 `include "bae_assert.svh"
 
-// MAC array: the conv layer hands its P activations per cycle straight to the dense layer
+// MAC array: the conv layer hands each group of P activations to the dense layer, which holds it
+// for a frame slot
 module bae_mac_array
   import bae_pkg::*;
 (
@@ -11,10 +12,7 @@ module bae_mac_array
     input bae_seq_t seq_next_i,
     // verilator lint_on UNUSEDSIGNAL
     input bae_act_t [CHANNELS-1:0] operand_i,
-    // The calibration shifts in the banks belong to input capture
-    // verilator lint_off UNUSEDSIGNAL
-    input bae_bank_t [1:0] bank_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input bae_mac_banks_t bank_i,
     output bae_latent_t [LATENTS-1:0] latent_o,
     output logic upset_o
 );
@@ -33,10 +31,11 @@ module bae_mac_array
   end
 
   // Layers
-  bae_act_t [CONV_PER_CYCLE-1:0] conv_activation;
-  logic     [CONV_PER_CYCLE-1:0] conv_nonzero;
-  logic                          conv_upset;
-  logic                          dense_upset;
+  bae_act_t [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_activation;
+  logic     [WORDS_PER_FRAME-1:0][CONV_PER_CYCLE-1:0] conv_nonzero;
+  logic     [WORDS_PER_FRAME-1:0]                     dense_phase;
+  logic                                               conv_upset;
+  logic                                               dense_upset;
 
   bae_conv_layer u_conv_layer (
       .clk_i       (clk_i),
@@ -45,6 +44,7 @@ module bae_mac_array
       .operand_i   (operand_i),
       .weight_i    (conv_weight),
       .shift_i     (conv_shift),
+      .phase_i     (dense_phase),
       .activation_o(conv_activation),
       .nonzero_o   (conv_nonzero),
       .upset_o     (conv_upset)
@@ -59,6 +59,7 @@ module bae_mac_array
       .weight_i    (dense_weight),
       .shift_i     (dense_shift),
       .latent_o    (latent_o),
+      .phase_o     (dense_phase),
       .upset_o     (dense_upset)
   );
 

@@ -89,6 +89,16 @@ package bae_pkg;
   // Calibration shifts of one bank, all that input capture reads
   typedef bae_calib_t [CHANNELS-1:0] bae_bank_calib_t;
 
+  // Bank fields the MAC array reads
+  typedef struct packed {
+    bae_weight_t [FILTERS-1:0][TAPS-1:0] conv;
+    bae_weight_t [LATENTS-1:0][CONV_OUTPUTS-1:0] dense;
+    bae_shift_t conv_shift;
+    bae_shift_t dense_shift;
+  } bae_mac_bank_t;
+
+  typedef bae_mac_bank_t [1:0] bae_mac_banks_t;
+
   // Item write from the register file, already checked against the bank in use
   typedef struct packed {
     logic valid;
@@ -149,8 +159,8 @@ package bae_pkg;
   localparam int unsigned CONV_RESULT_START = 12;
   localparam int unsigned DENSE_ISSUE_START = 12;
   localparam int unsigned DENSE_ACC_START = 15;
-  localparam int unsigned LATENT_READY = 23;
-  localparam int unsigned FRAME_READY = 24;
+  localparam int unsigned LATENT_READY = 30;
+  localparam int unsigned FRAME_READY = 31;
   localparam int unsigned OUTPUT_START = LATENCY + LAST_WORD_TO_PHASE0;
   localparam int unsigned IN_USE_CYCLES = 24;
 
@@ -273,6 +283,18 @@ package bae_pkg;
     if (item_kind(item) == ITEM_KIND_NONE) return 8'h00;
     return {{(8 - ITEM_W) {1'b0}}, value};
   endfunction
+
+  // Both banks without the calibration shifts
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bae_mac_banks_t mac_banks(input bae_bank_t [1:0] banks);
+    for (int b = 0; b < 2; b++) begin
+      mac_banks[b].conv = banks[b].conv;
+      mac_banks[b].dense = banks[b].dense;
+      mac_banks[b].conv_shift = banks[b].conv_shift;
+      mac_banks[b].dense_shift = banks[b].dense_shift;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Units per group, as even as the load limit allows
   function automatic int unsigned group_size(input int unsigned count, input int unsigned loads,

@@ -11,7 +11,8 @@ module bae_mac_tb;
   localparam int unsigned REFERENCE_OUTPUTS = FILTERS * REFERENCE_POSITIONS;
   localparam int unsigned CONV_ROWS = 2 * FILTERS;
   localparam int unsigned CONV_PARTS = REFERENCE_POSITIONS / CONV_PER_CYCLE;
-  localparam int unsigned DENSE_SELECTS = 2 * WORDS_PER_FRAME;
+  localparam int unsigned PHASE_LAST = (LATENTS > WORDS_PER_FRAME) ? 3 : 1;
+  localparam int unsigned RECORD_LAST = (LATENTS > WORDS_PER_FRAME) ? 1 : 0;
 
   typedef enum logic [2:0] {
     WEIGHTS_RANDOM,
@@ -127,7 +128,7 @@ module bae_mac_tb;
       .rst_ni    (rst_n),
       .seq_next_i(seq_next),
       .operand_i (operand),
-      .bank_i    (bank),
+      .bank_i    (mac_banks(bank)),
       .latent_o  (latent),
       .upset_o   (upset)
   );
@@ -314,12 +315,49 @@ module bae_mac_tb;
       slot_dropped[n] = n * int'(WORDS_PER_FRAME) <= reset_cycle + int'(RESET_CYCLES)
           && n * int'(WORDS_PER_FRAME) + int'(LATENT_READY + WORDS_PER_FRAME) > reset_cycle;
     end
+
+    // RESYNC-like drops: from the drop cycle on, every frame that started before it reads as not
+    // valid, and the next frame follows at once. One falls at an odd phase in the random traffic,
+    // the other in the cycle before a frame among the gaps would be complete.
+    resync_cycle[0] = -1;
+    resync_cycle[1] = -1;
+    for (int n = 0; n < slots; n++) begin
+      if (resync_cycle[0] < 0 && slot_kind[n] == KIND_RANDOM
+          && n * int'(WORDS_PER_FRAME) > reset_cycle + 16 * int'(WORDS_PER_FRAME)) begin
+        resync_cycle[0] = n * int'(WORDS_PER_FRAME) + 3;
+      end
+      if (resync_cycle[1] < 0 && slot_kind[n] == KIND_GAPS && slot_valid[n]
+          && n * int'(WORDS_PER_FRAME) > reset_cycle) begin
+        resync_cycle[1] = n * int'(WORDS_PER_FRAME) + int'(LATENT_READY) - 1;
+      end
+    end
+    for (int n = 0; n < slots; n++) begin
+      for (int r = 0; r < RESYNCS; r++) begin
+        if (n * int'(WORDS_PER_FRAME) < resync_cycle[r]
+            && n * int'(WORDS_PER_FRAME) + int'(LATENT_READY) >= resync_cycle[r]) begin
+          slot_dropped[n] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit resync_dropped(int slot, int c);
+    for (int r = 0; r < RESYNCS; r++) begin
+      if (resync_cycle[r] >= 0 && c >= resync_cycle[r]
+          && slot * int'(WORDS_PER_FRAME) < resync_cycle[r]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Drivers
+  localparam int unsigned RESYNCS = 2;
+
   int cycle;
   int driven_epoch;
   int reset_cycle;
+  int resync_cycle [RESYNCS];
 
   function automatic bae_bank_t pack_bank(int epoch, int b);
     bae_bank_t packed_bank;
@@ -353,7 +391,7 @@ module bae_mac_tb;
     result.phase = PHASE_W'(c % WORDS_PER_FRAME);
     for (int r = 0; r < RECORDS; r++) begin
       if (slot - r >= 0 && slot - r < slots) begin
-        dropped = slot_dropped[slot-r] && c >= reset_cycle;
+        dropped = (slot_dropped[slot-r] && c >= reset_cycle) || resync_dropped(slot - r, c);
         result.records[r].valid = slot_valid[slot-r] && !dropped;
         result.records[r].bank = slot_bank[slot-r];
         result.records[r].frame_zero = 1'(draw());
@@ -394,7 +432,7 @@ module bae_mac_tb;
   // every FLIP_PERIOD cycles, away from the reset. The voters must hide each
   // flip, and upset_o must flag exactly the cycles that hold one.
   localparam int unsigned FLIP_PERIOD = 13;
-  localparam int unsigned FLIP_TARGETS = 8;
+  localparam int unsigned FLIP_TARGETS = 9;
 
   int flips;
   int flip_cycle = -1;
@@ -403,20 +441,20 @@ module bae_mac_tb;
   task automatic flip(int target);
     int row;
     int part;
-    int select;
-    row = flips % CONV_ROWS;
+    row  = flips % CONV_ROWS;
     part = flips % CONV_PARTS;
-    select = flips % DENSE_SELECTS;
 
     case (target)
       0: u_dut.u_conv_layer.u_issue_select.g_copy[0].u_copy.q_q[row] ^= 1'b1;
       1: u_dut.u_conv_layer.g_slot[1].u_issue_operand.g_copy[1].u_copy.q_q[part] ^= 1'b1;
-      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      2: u_dut.u_conv_layer.g_issue_gate[0].u_issue.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
       3: u_dut.u_conv_layer.u_result_bank.g_copy[0].u_copy.q_q ^= 1'b1;
-      4: u_dut.u_dense_layer.g_select[0].u_issue_select.g_copy[1].u_copy.q_q[select] ^= 1'b1;
-      5: u_dut.u_dense_layer.u_issue_valid.g_copy[2].u_copy.q_q ^= 1'b1;
-      6: u_dut.u_dense_layer.g_acc_restart[0].u_acc_restart.g_copy[0].u_copy.q_q ^= 1'b1;
-      default: u_dut.u_dense_layer.u_latent_enable.g_copy[1].u_copy.q_q ^= 1'b1;
+      4: u_dut.u_conv_layer.u_tree.g_enable.u_enable.g_copy[2].u_copy.q_q ^= 1'b1;
+      5: u_dut.u_dense_layer.g_phase[0].u_phase.g_copy[1].u_copy.q_q[flips%8] ^= 1'b1;
+      6: u_dut.u_dense_layer.g_record[0].u_record.g_copy[2].u_copy.q_q[flips%6] ^= 1'b1;
+      7: u_dut.u_dense_layer.g_phase[PHASE_LAST].u_phase.g_copy[0].u_copy.q_q[flips%8] ^= 1'b1;
+      default:
+      u_dut.u_dense_layer.g_record[RECORD_LAST].u_record.g_copy[1].u_copy.q_q[(flips+3)%6] ^= 1'b1;
     endcase
   endtask
 
@@ -440,6 +478,88 @@ module bae_mac_tb;
     end
   end
 
+  // Upsets in the datapath: a flipped live flag, a missed or an extra edge of
+  // one clock gate of the issue, tree or accumulator stage at ages 20 to 26 of
+  // a frame, and flips in the late weight copy and the latent shift copy while
+  // they are read. Each may spoil only one frame, and every later frame must
+  // be exact.
+  localparam int unsigned INJECT_PERIOD = 128;
+  localparam int unsigned INJECT_KINDS = 10;
+  localparam int unsigned MAX_INJECTIONS = 64;
+  localparam int unsigned FRAME_SPAN = LATENT_READY + WORDS_PER_FRAME;
+
+  int injections;
+  int inject_cycle[MAX_INJECTIONS];
+  int inject_kind[MAX_INJECTIONS];
+  bit slot_errored[MAX_SLOTS];
+
+  function automatic bit inject_allowed(int c);
+    for (int r = 0; r < RESYNCS; r++) begin
+      if (c > resync_cycle[r] - int'(FRAME_SPAN) && c < resync_cycle[r] + int'(FRAME_SPAN))
+        return 0;
+    end
+    return rst_n && c > int'(FRAME_SPAN) && injections < int'(MAX_INJECTIONS)
+        && (c < reset_cycle - int'(FRAME_SPAN) || c > reset_cycle + int'(RESET_CYCLES + FRAME_SPAN))
+        && c < (slots - 4) * int'(WORDS_PER_FRAME);
+  endfunction
+
+  // Age within the frame, 20 to 26, and the kind turn with each injection
+  function automatic bit inject_due(int c);
+    return c % INJECT_PERIOD == 20 + (c / INJECT_PERIOD) % 7 && inject_allowed(c);
+  endfunction
+
+  // Gate edges: the latch is overwritten while the clock is low, just before
+  // the edge that ends the cycle, and follows its enable again afterwards
+  always @(negedge clk) begin
+    #(CLOCK_PERIOD / 2 - 1);
+    if (inject_due(cycle)) begin
+      case (injections % INJECT_KINDS)
+        2: u_dut.u_dense_layer.g_issue_gate[5].u_issue.u_gate.enable_latched = 1'b0;
+        3: u_dut.u_dense_layer.g_issue_gate[1].u_issue.u_gate.enable_latched = 1'b1;
+        4: u_dut.u_dense_layer.g_tree_gate[2].u_tree.u_gate.enable_latched = 1'b0;
+        5: u_dut.u_dense_layer.g_tree_gate[7].u_tree.u_gate.enable_latched = 1'b1;
+        6: u_dut.u_dense_layer.g_acc_gate[4].u_acc.u_gate.enable_latched = 1'b0;
+        7: u_dut.u_dense_layer.g_acc_gate[0].u_acc.u_gate.enable_latched = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Flags and copies are flipped at the start of the cycle
+  always @(posedge clk) begin
+    #1;
+    if (inject_due(cycle)) begin
+      case (injections % INJECT_KINDS)
+        0: u_dut.u_dense_layer.g_issue_gate[3].u_issue.g_live.live_q ^= 1'b1;
+        1: u_dut.u_dense_layer.g_tree_gate[6].u_tree.g_live.live_q ^= 1'b1;
+        8: u_dut.u_dense_layer.g_late[0].u_late.group_q[injections%WEIGHT_W] ^= 1'b1;
+        9: u_dut.u_dense_layer.u_latent_shift.group_q[injections%2] ^= 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Counted once both blocks above have acted on the cycle. The RTL
+  // assertions describe an undisturbed datapath, so they rest until the frames
+  // in flight are out.
+  int assertions_back = -100;
+
+  always @(negedge clk) begin
+    #(CLOCK_PERIOD / 2 - 1);
+    #0.5;
+    if (inject_due(cycle)) begin
+      inject_cycle[injections] = cycle;
+      inject_kind[injections]  = injections % INJECT_KINDS;
+      injections++;
+      assertions_back = cycle + int'(FRAME_SPAN);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inject_due(cycle + 1)) $assertoff;
+    if (cycle == assertions_back) $asserton;
+  end
+
   // Checker
   int checked[KINDS];
   int checked_cycles;
@@ -449,28 +569,39 @@ module bae_mac_tb;
   int latents_zero;
   int latents_inside;
 
+  // Latent k of each half is held for eight cycles from FIRST_READY + k, and all of them in
+  // cycle LATENT_READY of the frame
+  localparam int FIRST_READY = int'(LATENT_READY) - int'(WORDS_PER_FRAME) + 1;
+
   always @(negedge clk) begin
     int          slot;
+    int          step;
     bae_latent_t observed;
-    if (rst_n && cycle >= int'(LATENT_READY)) begin
+    if (rst_n && cycle >= int'(LATENT_READY)
+        && (cycle - int'(LATENT_READY)) % WORDS_PER_FRAME == 0) begin
       slot = (cycle - int'(LATENT_READY)) / WORDS_PER_FRAME;
       if (slot < slots && slot_valid[slot] && !slot_dropped[slot]) begin
-        checked_cycles++;
-        if ((cycle - int'(LATENT_READY)) % WORDS_PER_FRAME == 0) begin
-          checked[slot_kind[slot]]++;
-          for (int l = 0; l < LATENTS; l++) begin
-            case (expected[slot][l])
-              127: latents_high++;
-              -128: latents_low++;
-              0: latents_zero++;
-              default: latents_inside++;
-            endcase
-          end
-        end
+        checked[slot_kind[slot]]++;
         for (int l = 0; l < LATENTS; l++) begin
+          case (expected[slot][l])
+            127: latents_high++;
+            -128: latents_low++;
+            0: latents_zero++;
+            default: latents_inside++;
+          endcase
+        end
+      end
+    end
+    for (int l = 0; l < LATENTS; l++) begin
+      step = l % int'(WORDS_PER_FRAME);
+      if (rst_n && cycle >= FIRST_READY + step) begin
+        slot = (cycle - FIRST_READY - step) / WORDS_PER_FRAME;
+        if (slot < slots && slot_valid[slot] && !slot_dropped[slot]) begin
+          checked_cycles++;
           observed = latent[l];
           if ($isunknown(observed) || int'(observed) != expected[slot][l]) begin
             errors++;
+            slot_errored[slot] = 1'b1;
             if (errors <= 10) begin
               $display("ERROR cycle %0d slot %0d latent %0d: got %0d, expected %0d", cycle, slot,
                        l, observed, expected[slot][l]);
@@ -480,6 +611,43 @@ module bae_mac_tb;
       end
     end
   end
+
+  // Every frame that differs must lie in the window of one injection, and no
+  // injection may spoil more than one frame
+  task automatic check_injections();
+    int spoiled;
+    int effective;
+    bit covered;
+    effective = 0;
+    for (int i = 0; i < injections; i++) begin
+      spoiled = 0;
+      for (int n = 0; n < slots; n++) begin
+        if (slot_errored[n] && n * int'(WORDS_PER_FRAME) <= inject_cycle[i]
+            && n * int'(WORDS_PER_FRAME) + int'(FRAME_SPAN) > inject_cycle[i]) begin
+          spoiled++;
+          $display("injection of kind %0d in cycle %0d: frame %0d differs", inject_kind[i],
+                   inject_cycle[i], n);
+        end
+      end
+      effective += int'(spoiled > 0);
+      if (spoiled > 1) begin
+        $fatal(1, "FAIL: injection of kind %0d in cycle %0d spoiled %0d frames", inject_kind[i],
+               inject_cycle[i], spoiled);
+      end
+    end
+    for (int n = 0; n < slots; n++) begin
+      covered = 0;
+      for (int i = 0; i < injections; i++) begin
+        covered |= n * int'(WORDS_PER_FRAME) <= inject_cycle[i]
+            && n * int'(WORDS_PER_FRAME) + int'(FRAME_SPAN) > inject_cycle[i];
+      end
+      if (slot_errored[n] && !covered) $fatal(1, "FAIL: frame %0d differs with no upset", n);
+    end
+    $display("datapath upsets: %0d injected, %0d spoiled one frame, %0d latent mismatches",
+             injections, effective, errors);
+    if (injections < int'(INJECT_KINDS)) $fatal(1, "FAIL: only %0d datapath upsets", injections);
+    if (effective == 0) $fatal(1, "FAIL: no datapath upset was seen");
+  endtask
 
   // Sequence
   initial begin
@@ -525,7 +693,10 @@ module bae_mac_tb;
     end
     $display("seed %0d, %0d slots, %0d valid frames, %0d dropped by the reset at cycle %0d", seed,
              slots, valid_slots, dropped_slots, reset_cycle);
+    $display("drops of the frames in flight at cycles %0d and %0d", resync_cycle[0],
+             resync_cycle[1]);
     if (dropped_slots == 0) $fatal(1, "FAIL: the reset hit no frame in flight");
+    if (resync_cycle[0] < 0 || resync_cycle[1] < 0) $fatal(1, "FAIL: a drop found no place");
     $display(
         "frames checked: random %0d, full scale %0d, all zero %0d, shift corners %0d, gaps %0d",
         checked[KIND_RANDOM], checked[KIND_FULL_SCALE], checked[KIND_ZERO], checked[KIND_SHIFTS],
@@ -535,9 +706,9 @@ module bae_mac_tb;
     if (latents_high == 0 || latents_low == 0 || latents_zero == 0 || latents_inside == 0) begin
       $fatal(1, "FAIL: a latent range was never checked");
     end
-    if (checked_cycles != valid_slots * int'(WORDS_PER_FRAME)) begin
+    if (checked_cycles != valid_slots * int'(WORDS_PER_FRAME * LATENTS)) begin
       $fatal(1, "FAIL: %0d latent cycles checked, %0d expected", checked_cycles,
-             valid_slots * int'(WORDS_PER_FRAME));
+             valid_slots * int'(WORDS_PER_FRAME * LATENTS));
     end
     for (int k = 0; k < KINDS; k++) begin
       if (checked[k] == 0) $fatal(1, "FAIL: no frame of kind %0d checked", k);
@@ -545,7 +716,7 @@ module bae_mac_tb;
     $display("control upsets: %0d flips, %0d upset_o errors", flips, upset_errors);
     if (flips == 0) $fatal(1, "FAIL: no control upset was made");
     if (upset_errors != 0) $fatal(1, "FAIL: upset_o wrong in %0d cycles", upset_errors);
-    if (errors != 0) $fatal(1, "FAIL: %0d latent mismatches", errors);
+    check_injections();
     $display("PASS");
     $finish;
   end
