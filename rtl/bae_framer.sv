@@ -36,11 +36,11 @@ module bae_framer
   localparam int unsigned LANE_ERROR_CAPTURE = OPERAND_START + WORDS_PER_FRAME - 1;
   localparam int unsigned ASSEMBLY = FRAME_READY - 1;
   localparam int unsigned LANE_ERROR_HOLD = LANE_ERROR_CAPTURE + WORDS_PER_FRAME;
+  localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
+  localparam int unsigned SEND_DECISION = WORD0 - 1;
   // Assembly slots from a frame's write up to its send decision, each of which
   // moves the pointer once
   localparam int unsigned SEND_LAG = (SEND_DECISION - ASSEMBLY + WORDS_PER_FRAME - 1) / WORDS_PER_FRAME;
-  localparam int unsigned WORD0 = LATENCY + LAST_WORD_TO_PHASE0;
-  localparam int unsigned SEND_DECISION = WORD0 - 1;
 
   // Voted state
   logic [POINTER_W-1:0] pointer_q;
