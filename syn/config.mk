@@ -48,14 +48,14 @@ endif
 # Layout
 # The power ring needs a core of at least 100 um, more than the smallest
 # units fill at the target utilization.
-# The MAC array's weight multiplexers left thousands of detailed routing
-# violations with its cells packed at the platform's placement density of
-# 65%, whatever the die size, so its cells are spread to 35% of the area
-# they are placed in.
+# The MAC array's weight multiplexers and the weight store's voters left
+# thousands of detailed routing violations with their cells packed at the
+# platform's placement density of 65%, whatever the die size, so their cells
+# are spread to 35% of the area they are placed in.
 ifneq ($(filter $(BAE_UNIT),bae_reset_sync bae_fcmd_decoder),)
   export DIE_AREA = 0 0 160 160
   export CORE_AREA = 20 20 140 140
-else ifeq ($(BAE_UNIT),bae_mac_array)
+else ifneq ($(filter $(BAE_UNIT),bae_mac_array bae_weight_store),)
   export CORE_UTILIZATION ?= 25
   export PLACE_DENSITY ?= 0.35
 else
