@@ -14,6 +14,8 @@ CLS_TB_SOURCES := \
   dv/classifier/tb/bae_tree_backdoor.sv \
   dv/classifier/tb/bae_decision_monitor.sv \
   dv/classifier/tb/bae_classifier_tb.sv
+# Test-plan cover points, bound into bae_classifier
+CLS_TB_SOURCES += dv/classifier/cover/bae_classifier_cover.sv
 
 CLS_TB_FLAGS = --binary --timescale 1ns/100fs --top-module bae_classifier_tb \
   --x-initial unique --x-assign unique --assert +define+BAE_ASSERTIONS_ON -Wno-fatal \
@@ -80,3 +82,8 @@ test-classifier:
 	echo "$$known known failures (dv/tests/known_failures.txt)"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
+
+# Cases on the autoencoder testbench with the classifier on its link:
+# integration, upset injection and the cover points of bae_classifier_cover
+include dv/classifier/integration/integration.mk
+CLS_RUNS += $(INTEGRATION_RESULTS)
