@@ -83,7 +83,8 @@ test-classifier:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
 
-# Cases on the autoencoder testbench with the classifier on its link:
-# integration, upset injection and the cover points of bae_classifier_cover
+# Cases on the autoencoder testbench with the classifier on its link, and
+# upset cases on this testbench with the upset injector bound into it
 include dv/classifier/integration/integration.mk
-CLS_RUNS += $(INTEGRATION_RESULTS)
+include dv/classifier/upset/upset.mk
+CLS_RUNS += $(INTEGRATION_RESULTS) $(UPSET_RESULTS)

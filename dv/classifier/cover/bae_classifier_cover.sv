@@ -96,22 +96,28 @@ module bae_classifier_cover
     end
   end
 
-  // Resets: the first accepted link word is at the port two cycles after rst_ni rises
+  // Resets: the first accepted link word is at the port two cycles after rst_ni
+  // rises. A frame is in flight from its start to its decision.
   logic               rst_q = 1'b1;
+  logic               in_flight;
   logic               in_traffic = 1'b0;
   logic [SINCE_W-1:0] since_rst = '1;
+  logic [SINCE_W-1:0] since_start = '1;
   logic               scl_q = 1'b1;
   logic               sda_q = 1'b1;
   logic               i2c_start;
 
   assign i2c_start = scl_i && scl_q && sda_q && !sda_i;
 
+  assign in_flight = core_rst_ni && since_start < SINCE_W'(START_TO_DECISION);
+
   always @(posedge clk_i) begin
     rst_q <= rst_ni;
     scl_q <= scl_i;
     sda_q <= sda_i;
-    if (!rst_ni && rst_q) in_traffic <= in_frame || decision_i.valid;
+    if (!rst_ni && rst_q) in_traffic <= in_flight;
     since_rst <= !rst_ni ? '0 : (since_rst == '1) ? since_rst : since_rst + 1'b1;
+    since_start <= start ? '0 : (since_start == '1) ? since_start : since_start + 1'b1;
   end
 
   // Bank windows
@@ -176,11 +182,11 @@ module bae_classifier_cover
       sequencer_upset_i && in_frame && word == WORD_INDEX_W'(LAST_WORD));
 
   // Resets
-  c_reset_in_traffic: cover property (@(posedge clk_i) !rst_ni && rst_q && in_traffic);
+  c_reset_in_traffic: cover property (@(posedge clk_i) !rst_ni && rst_q && in_flight);
   c_reset_then_start: cover property (@(posedge clk_i)
       rst_ni && since_rst == SINCE_W'(ENTRY_CYCLES) && in_traffic && start);
   c_reset_then_i2c: cover property (@(posedge clk_i)
-      rst_ni && since_rst <= SINCE_W'(ENTRY_CYCLES) && in_traffic && i2c_start);
+      rst_ni && since_rst <= SINCE_W'(ENTRY_CYCLES) && i2c_start);
 
 endmodule
 

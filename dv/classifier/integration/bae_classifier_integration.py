@@ -11,6 +11,8 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "classifier" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "classifier" / "upset"))
+import bae_classifier_upsets as upsets  # noqa: E402
 import bae_model  # noqa: E402
 import classifier_model as model  # noqa: E402
 import scenario as encoder_scenario  # noqa: E402
@@ -23,9 +25,6 @@ CHECKED_SCENARIO = "classifier_checked.txt"
 UPSET_REQUESTS = "classifier_upset_requests.txt"
 UPSET_LOG = "classifier_upsets.txt"
 PLUSARGS = "plusargs.txt"
-
-# Flips of the reset synchronizer are voted out but not counted in UPSETS
-RESET_SYNCHRONIZER = "u_reset."
 
 # Frames on either side of the first bank change whose scores the other
 # bank's trees must change, so that a decision scored with the wrong bank fails
@@ -95,74 +94,6 @@ def load_case(path):
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module
-
-
-class UpsetBlock(model.Block):
-    """The model with the flips of the injector's log: item flips go to the copies, and a flip of
-    a self-correcting register counts in UPSETS in its own cycle, whose edge corrects it."""
-
-    def __init__(self, shape, preloads, flips, register_upsets):
-        super().__init__(shape, preloads, flips)
-        self.register_upsets = register_upsets
-
-    def update_registers(self, cycle):
-        if cycle in self.register_upsets:
-            self.raise_event(cycle, "upset")
-        super().update_registers(cycle)
-
-
-def read_upsets(path, scenario):
-    """Item flips into the scenario, and the cycles of counted register flips."""
-    register_upsets = set()
-    flips = 0
-    try:
-        lines = Path(path).read_text().splitlines()
-    except OSError as error:
-        raise IntegrationError(f"cannot read {path}: {error}") from None
-    for number, text in enumerate(lines, 1):
-        words = text.split("#")[0].split()
-        if not words:
-            continue
-        try:
-            cycle = int(words[0])
-            if words[1] == "register" and len(words) == 5:
-                if not words[2].startswith(RESET_SYNCHRONIZER):
-                    register_upsets.add(cycle)
-            elif words[1] == "item" and len(words) == 6:
-                bank, item, copy, bit = (int(word) for word in words[2:])
-                scenario.flips.setdefault(cycle, []).append((bank, item, copy, bit))
-            else:
-                raise ValueError
-        except (ValueError, IndexError):
-            raise IntegrationError(f"{path}:{number}: unparsed line") from None
-        flips += 1
-    return register_upsets, flips
-
-
-def run_model(scenario, trace, register_upsets):
-    """The classifier model over the trace, as classifier_model.check with the register flips."""
-    block = UpsetBlock(scenario.shape, scenario.preloads, scenario.flips, register_upsets)
-    mismatches = []
-    released = False
-    previous = None
-    for line in trace:
-        if previous is not None and line.cycle != previous + 1:
-            raise IntegrationError(f"trace cycle {line.cycle} follows {previous}")
-        previous = line.cycle
-        if line.cycle >= 0 and (line.valid, line.sof, line.word) != scenario.link_at(line.cycle):
-            raise IntegrationError(f"cycle {line.cycle}: the link words differ from the autoencoder model's")
-        if line.reset_n == 0:
-            block.apply_reset(line.cycle)
-        elif line.reset_n != 1:
-            raise IntegrationError(f"cycle {line.cycle}: rst_ni {line.reset_n}")
-        released = released or line.reset_n == 1
-        if released:
-            for name, want, seen in (("decision", block.decision(), line.decision),
-                                     ("sda_oe", block.sda_oe(), line.sda_oe)):
-                if want != seen:
-                    mismatches.append((line.cycle, name, want, seen))
-        block.advance(line.cycle, line.valid, line.sof, line.word, line.scl, line.sda, line.address)
-    return block, mismatches
 
 
 def write_scenarios(case_path, build, folder, targets=None):
@@ -238,8 +169,8 @@ def check(case_path, folder):
               for cycle, (valid, sof, word) in sorted(link.items())]
     (folder / CHECKED_SCENARIO).write_text("\n".join(lines) + "\n")
     scenario = model.Scenario(folder / CHECKED_SCENARIO)
-    register_upsets, flips = read_upsets(folder / UPSET_LOG, scenario)
-    block, mismatches = run_model(scenario, trace, register_upsets)
+    register_upsets, flips = upsets.read_upsets(folder / UPSET_LOG, scenario)
+    block, mismatches = upsets.run_model(scenario, trace, register_upsets)
     if flips:
         print(f"bae_classifier_integration: {flips} flips from the injector's log, {len(register_upsets)} cycles "
               "with a register flip counted")
@@ -318,7 +249,7 @@ def main(arguments=None):
             write_scenarios(options.case, options.build, options.folder, options.targets)
             return 0
         return check(options.case, options.folder)
-    except (IntegrationError, encoder_scenario.CaseError, model.ModelError) as error:
+    except (IntegrationError, upsets.UpsetError, encoder_scenario.CaseError, model.ModelError) as error:
         print(f"bae_classifier_integration: error: {error}")
         return 2
 

@@ -15,6 +15,14 @@ module bae_classifier_upset_injector
   localparam int unsigned SPREAD_CYCLES = 8;
   localparam longint unsigned DEFAULT_SEED = 64'd1;
 
+  // Repair times of the protection: a self-correcting register at the next
+  // edge, a reset synchronizer copy within two cycles, a tree copy at the
+  // next scrub visit of its segment
+  localparam int unsigned REGISTER_LIMIT = 1;
+  localparam int unsigned SYNCHRONIZER_LIMIT = 2;
+  localparam int unsigned ITEM_LIMIT = SCRUB_SEGMENTS;
+  localparam string RESET_SYNCHRONIZER = "u_reset.";
+
   typedef logic [ITEM_BITS-1:0] stored_item_t;
 
   `include "bae_classifier_upset_targets.svh"
@@ -104,6 +112,15 @@ module bae_classifier_upset_injector
       items[c] = segment[upset.slot];
     end
     return items[upset.copy] == ((items[0] & items[1]) | (items[1] & items[2]) | (items[2] & items[0]));
+  endfunction
+
+  function automatic int unsigned repair_limit(input upset_t upset);
+    string name;
+
+    if (upset.kind == UPSET_ITEM) return ITEM_LIMIT;
+    name = register_name(upset.target);
+    if (name.substr(0, RESET_SYNCHRONIZER.len() - 1) == RESET_SYNCHRONIZER) return SYNCHRONIZER_LIMIT;
+    return REGISTER_LIMIT;
   endfunction
 
   function automatic logic busy(input upset_kind_e kind, input int unsigned target);
@@ -212,6 +229,11 @@ module bae_classifier_upset_injector
       if (age == 0) begin
         still.push_back(outstanding[i]);
       end else if (corrected(outstanding[i])) begin
+        if (age > repair_limit(outstanding[i])) begin
+          fail($sformatf("%s flipped in cycle %0d was repaired after %0d cycles, not within %0d",
+                         describe(outstanding[i]), outstanding[i].cycle, age,
+                         repair_limit(outstanding[i])));
+        end
         if (outstanding[i].kind == UPSET_REGISTER) begin
           if (age > worst_register[outstanding[i].target]) begin
             worst_register[outstanding[i].target] = age;
