@@ -109,7 +109,8 @@ module bae_classifier_cover
 
   assign i2c_start = scl_i && scl_q && sda_q && !sda_i;
 
-  assign in_flight = core_rst_ni && since_start < SINCE_W'(START_TO_DECISION);
+  // rst_ni clears the internal reset at once, so in_flight does not look at it
+  assign in_flight = since_start < SINCE_W'(START_TO_DECISION);
 
   always @(posedge clk_i) begin
     rst_q <= rst_ni;
@@ -117,7 +118,7 @@ module bae_classifier_cover
     sda_q <= sda_i;
     if (!rst_ni && rst_q) in_traffic <= in_flight;
     since_rst <= !rst_ni ? '0 : (since_rst == '1) ? since_rst : since_rst + 1'b1;
-    since_start <= start ? '0 : (since_start == '1) ? since_start : since_start + 1'b1;
+    since_start <= !rst_ni ? '1 : start ? '0 : (since_start == '1) ? since_start : since_start + 1'b1;
   end
 
   // Bank windows
