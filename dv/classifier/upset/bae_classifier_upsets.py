@@ -119,6 +119,7 @@ def main(arguments=None):
     prefix = "bae_classifier_upsets"
     try:
         scenario = model.Scenario(options.scenario)
+        scenario_flips = sum(len(flips) for flips in scenario.flips.values())
         register_upsets, flips = read_upsets(options.upsets, scenario)
         trace = model.read_trace(options.trace)
         if trace[-1].cycle != scenario.cycles - 1:
@@ -133,11 +134,12 @@ def main(arguments=None):
     print(f"{prefix}: {scenario.shape.name} build, {len(trace)} trace lines, {len(decisions)} decisions "
           f"({sum(fields['trigger'] for fields in decisions)} triggers, "
           f"{sum(fields['error'] for fields in decisions)} errors)")
-    print(f"{prefix}: {flips} flips, {len(register_upsets)} cycles with a counted register flip")
+    print(f"{prefix}: {flips} flips from the injector's log, {scenario_flips} from the scenario, "
+          f"{len(register_upsets)} cycles with a counted register flip")
     failed = report(block, mismatches, scenario.expectations, prefix) != 0
-    if not flips:
+    if not scenario.flips and not register_upsets:
         failed = True
-        print(f"{prefix}: the injector's log holds no flip")
+        print(f"{prefix}: neither the scenario nor the injector's log holds a flip")
     print(f"{prefix}: FAIL" if failed else f"{prefix}: PASS")
     return 1 if failed else 0
 

@@ -1,5 +1,5 @@
 # Upset cases on the classifier testbench, with the upset injector bound into it
-UPSET_BUILDS := small
+UPSET_BUILDS := large small
 UPSET_CASE_DIR := dv/tests/cases/classifier/upset
 UPSET_CASES := $(sort $(basename $(notdir $(wildcard $(UPSET_CASE_DIR)/*.py))))
 UPSET_BENCH_SOURCES := $(CLS_TB_SOURCES) dv/classifier/upset/bae_classifier_upset_injector.sv \

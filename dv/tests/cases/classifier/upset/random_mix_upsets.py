@@ -1,7 +1,7 @@
 """A random flip every 200 cycles into a copy of every protected group, in random traffic with link errors, bank writes and rst_ni."""
 
 SEED = 6211
-BUILDS = ("small",)
+BUILDS = ("large", "small")
 
 CONTROL = 0x0010
 STATUS = 0x0011
