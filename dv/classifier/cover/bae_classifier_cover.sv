@@ -2,32 +2,32 @@
 module bae_classifier_cover
   import bae_classifier_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          core_rst_ni,
-    input logic                    [2:0] stage1_i,
-    input logic                    [2:0] stage2_i,
-    input logic                          link_sof_i,
-    input logic                          link_valid_i,
-    input logic                          scl_i,
-    input logic                          sda_i,
-    input bae_decision_t                 decision_i,
-    input bae_token_t                    token_i,
-    input logic                          stray_i,
-    input bae_classifier_config_t        config_i,
-    input logic                          latest_bank_i,
-    input logic                    [1:0] bank_in_use_i,
-    input logic [REGISTER_ADDR_W-1:0]    pointer_i,
-    input logic                          write_i,
-    input logic                    [7:0] write_data_i,
-    input logic                          write_accept_i,
-    input logic                          read_i,
-    input bae_tree_write_t               tree_write_i,
-    input logic                          receiver_upset_i,
-    input logic                          sequencer_upset_i,
-    input logic                          store_upset_i,
-    input logic                          bus_upset_i,
-    input logic                          regs_upset_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         core_rst_ni,
+    input logic                   [                2:0] stage1_i,
+    input logic                   [                2:0] stage2_i,
+    input logic                                         link_sof_i,
+    input logic                                         link_valid_i,
+    input logic                                         scl_i,
+    input logic                                         sda_i,
+    input bae_decision_t                                decision_i,
+    input bae_token_t                                   token_i,
+    input logic                                         stray_i,
+    input bae_classifier_config_t                       config_i,
+    input logic                                         latest_bank_i,
+    input logic                   [                1:0] bank_in_use_i,
+    input logic                   [REGISTER_ADDR_W-1:0] pointer_i,
+    input logic                                         write_i,
+    input logic                   [                7:0] write_data_i,
+    input logic                                         write_accept_i,
+    input logic                                         read_i,
+    input bae_tree_write_t                              tree_write_i,
+    input logic                                         receiver_upset_i,
+    input logic                                         sequencer_upset_i,
+    input logic                                         store_upset_i,
+    input logic                                         bus_upset_i,
+    input logic                                         regs_upset_i
 );
 
   localparam logic [REGISTER_ADDR_W-1:0] WINDOW_SIZE = 16'h1000;
@@ -37,11 +37,11 @@ module bae_classifier_cover
   localparam int unsigned ENTRY_CYCLES = 2;
 
   // Frame tracker on the link tap
-  logic                   in_frame = 1'b0;
+  logic                    in_frame = 1'b0;
   logic [WORD_INDEX_W-1:0] word = '0;
-  logic                   start;
-  logic                   cut_by_valid;
-  logic                   cut_by_start;
+  logic                    start;
+  logic                    cut_by_valid;
+  logic                    cut_by_start;
 
   assign start = link_valid_i && link_sof_i;
   assign cut_by_valid = core_rst_ni && in_frame && !link_valid_i;
@@ -129,65 +129,98 @@ module bae_classifier_cover
   assign window1 = pointer_i >= ADDR_BANK1_BASE && pointer_i < ADDR_BANK1_BASE + WINDOW_SIZE;
 
   // Error kinds
-  c_error_sync: cover property (@(posedge clk_i) decision_i.valid && token_i.sync_error);
-  c_error_crc: cover property (@(posedge clk_i) decision_i.valid && token_i.crc_error);
-  c_error_cut_by_valid: cover property (@(posedge clk_i) cut_by_valid);
-  c_error_cut_by_start: cover property (@(posedge clk_i) cut_by_start);
-  c_error_cut_decided: cover property (@(posedge clk_i) decision_i.valid && token_i.cut);
-  c_error_sync_and_cut: cover property (@(posedge clk_i)
-      decision_i.valid && token_i.sync_error && token_i.cut);
-  c_stray_word: cover property (@(posedge clk_i) stray_i);
+  c_error_sync :
+  cover property (@(posedge clk_i) decision_i.valid && token_i.sync_error);
+  c_error_crc :
+  cover property (@(posedge clk_i) decision_i.valid && token_i.crc_error);
+  c_error_cut_by_valid :
+  cover property (@(posedge clk_i) cut_by_valid);
+  c_error_cut_by_start :
+  cover property (@(posedge clk_i) cut_by_start);
+  c_error_cut_decided :
+  cover property (@(posedge clk_i) decision_i.valid && token_i.cut);
+  c_error_sync_and_cut :
+  cover property (@(posedge clk_i) decision_i.valid && token_i.sync_error && token_i.cut);
+  c_stray_word :
+  cover property (@(posedge clk_i) stray_i);
 
   // Decisions
-  c_trigger: cover property (@(posedge clk_i) good && decision_i.trigger);
-  c_no_trigger: cover property (@(posedge clk_i)
-      good && !decision_i.trigger && config_i.trigger_enable);
-  c_trigger_disabled: cover property (@(posedge clk_i) good && !config_i.trigger_enable);
-  c_lane_error_frame: cover property (@(posedge clk_i) good && decision_i.lane_error);
-  c_score_saturated_high: cover property (@(posedge clk_i) good && decision_i.score == SCORE_MAX);
-  c_score_saturated_low: cover property (@(posedge clk_i) good && decision_i.score == SCORE_MIN);
-  c_back_to_back: cover property (@(posedge clk_i) good && decided_q);
+  c_trigger :
+  cover property (@(posedge clk_i) good && decision_i.trigger);
+  c_no_trigger :
+  cover property (@(posedge clk_i) good && !decision_i.trigger && config_i.trigger_enable);
+  c_trigger_disabled :
+  cover property (@(posedge clk_i) good && !config_i.trigger_enable);
+  c_lane_error_frame :
+  cover property (@(posedge clk_i) good && decision_i.lane_error);
+  c_score_saturated_high :
+  cover property (@(posedge clk_i) good && decision_i.score == SCORE_MAX);
+  c_score_saturated_low :
+  cover property (@(posedge clk_i) good && decision_i.score == SCORE_MIN);
+  c_back_to_back :
+  cover property (@(posedge clk_i) good && decided_q);
 
   // Banks
-  c_bank0_used: cover property (@(posedge clk_i) good && !decision_i.bank);
-  c_bank1_used: cover property (@(posedge clk_i) good && decision_i.bank);
-  c_bank_change: cover property (@(posedge clk_i) good && decided_q && decision_i.bank != bank_q);
-  c_latest_bank1: cover property (@(posedge clk_i) rst_ni && latest_bank_i);
-  c_both_banks_in_use: cover property (@(posedge clk_i) rst_ni && bank_in_use_i == 2'b11);
-  c_write_bank0: cover property (@(posedge clk_i) tree_write_i.valid && !tree_write_i.bank);
-  c_write_bank1: cover property (@(posedge clk_i) tree_write_i.valid && tree_write_i.bank);
-  c_write_refused_bank0: cover property (@(posedge clk_i)
-      rst_ni && write_i && !write_accept_i && window0);
-  c_write_refused_bank1: cover property (@(posedge clk_i)
-      rst_ni && write_i && !write_accept_i && window1);
+  c_bank0_used :
+  cover property (@(posedge clk_i) good && !decision_i.bank);
+  c_bank1_used :
+  cover property (@(posedge clk_i) good && decision_i.bank);
+  c_bank_change :
+  cover property (@(posedge clk_i) good && decided_q && decision_i.bank != bank_q);
+  c_latest_bank1 :
+  cover property (@(posedge clk_i) rst_ni && latest_bank_i);
+  c_both_banks_in_use :
+  cover property (@(posedge clk_i) rst_ni && bank_in_use_i == 2'b11);
+  c_write_bank0 :
+  cover property (@(posedge clk_i) tree_write_i.valid && !tree_write_i.bank);
+  c_write_bank1 :
+  cover property (@(posedge clk_i) tree_write_i.valid && tree_write_i.bank);
+  c_write_refused_bank0 :
+  cover property (@(posedge clk_i) rst_ni && write_i && !write_accept_i && window0);
+  c_write_refused_bank1 :
+  cover property (@(posedge clk_i) rst_ni && write_i && !write_accept_i && window1);
 
   // Counters
-  c_frames_low_byte_wrap: cover property (@(posedge clk_i)
+  c_frames_low_byte_wrap :
+  cover property (@(posedge clk_i)
       core_rst_ni && !clear_counters && decision_i.valid && frames_low == 8'hFF);
-  c_triggers_low_byte_wrap: cover property (@(posedge clk_i)
+  c_triggers_low_byte_wrap :
+  cover property (@(posedge clk_i)
       core_rst_ni && !clear_counters && decision_i.trigger && triggers_low == 8'hFF);
-  c_frame_counter_wrap: cover property (@(posedge clk_i)
+  c_frame_counter_wrap :
+  cover property (@(posedge clk_i)
       good && decided_q && decision_i.counter == '0 && counter_q == '1);
-  c_clear_counters: cover property (@(posedge clk_i) clear_counters);
-  c_read_upsets: cover property (@(posedge clk_i) rst_ni && read_i && pointer_i == ADDR_UPSETS);
+  c_clear_counters :
+  cover property (@(posedge clk_i) clear_counters);
+  c_read_upsets :
+  cover property (@(posedge clk_i) rst_ni && read_i && pointer_i == ADDR_UPSETS);
 
   // Upsets corrected, by group kind
-  c_upset_receiver: cover property (@(posedge clk_i) rst_ni && receiver_upset_i);
-  c_upset_sequencer: cover property (@(posedge clk_i) rst_ni && sequencer_upset_i);
-  c_upset_store: cover property (@(posedge clk_i) rst_ni && store_upset_i);
-  c_upset_i2c_target: cover property (@(posedge clk_i) rst_ni && bus_upset_i);
-  c_upset_registers: cover property (@(posedge clk_i) rst_ni && regs_upset_i && !bus_upset_i);
-  c_upset_reset_copy: cover property (@(posedge clk_i)
+  c_upset_receiver :
+  cover property (@(posedge clk_i) rst_ni && receiver_upset_i);
+  c_upset_sequencer :
+  cover property (@(posedge clk_i) rst_ni && sequencer_upset_i);
+  c_upset_store :
+  cover property (@(posedge clk_i) rst_ni && store_upset_i);
+  c_upset_i2c_target :
+  cover property (@(posedge clk_i) rst_ni && bus_upset_i);
+  c_upset_registers :
+  cover property (@(posedge clk_i) rst_ni && regs_upset_i && !bus_upset_i);
+  c_upset_reset_copy :
+  cover property (@(posedge clk_i)
       rst_ni && (!(stage1_i inside {3'b000, 3'b111}) || !(stage2_i inside {3'b000, 3'b111})));
-  c_upset_sequencer_last_word: cover property (@(posedge clk_i)
+  c_upset_sequencer_last_word :
+  cover property (@(posedge clk_i)
       sequencer_upset_i && in_frame && word == WORD_INDEX_W'(LAST_WORD));
 
   // Resets
-  c_reset_in_traffic: cover property (@(posedge clk_i) !rst_ni && rst_q && in_flight);
-  c_reset_then_start: cover property (@(posedge clk_i)
+  c_reset_in_traffic :
+  cover property (@(posedge clk_i) !rst_ni && rst_q && in_flight);
+  c_reset_then_start :
+  cover property (@(posedge clk_i)
       rst_ni && since_rst == SINCE_W'(ENTRY_CYCLES) && in_traffic && start);
-  c_reset_then_i2c: cover property (@(posedge clk_i)
-      rst_ni && since_rst <= SINCE_W'(ENTRY_CYCLES) && i2c_start);
+  c_reset_then_i2c :
+  cover property (@(posedge clk_i) rst_ni && since_rst <= SINCE_W'(ENTRY_CYCLES) && i2c_start);
 
 endmodule
 

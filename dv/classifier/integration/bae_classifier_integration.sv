@@ -57,16 +57,16 @@ module bae_classifier_integration
   );
 
   // Scenario
-  int          preload_bank [$];
-  int          preload_item [$];
-  int          preload_value[$];
-  int          event_cycle  [$];
-  string       event_text   [$];
-  string       requests     [$];
-  event        request;
-  int          trace_file = 0;
-  int          reset_cycle = 0;
-  logic        released = 1'b0;
+  int    preload_bank    [$];
+  int    preload_item    [$];
+  int    preload_value   [$];
+  int    event_cycle     [$];
+  string event_text      [$];
+  string requests        [$];
+  event  request;
+  int    trace_file = 0;
+  int    reset_cycle = 0;
+  logic  released = 1'b0;
 
   function automatic void split(input string line, output string words[$]);
     int start = -1;
@@ -89,7 +89,8 @@ module bae_classifier_integration
   function automatic int number(input string text);
     if (text.len() > 2 && text.substr(0, 1) == "0x") return text.substr(2, text.len() - 1).atohex();
     for (int i = 0; i < text.len(); i++) begin
-      if (!(text.getc(i) inside {["0" : "9"]})) $fatal(1, "classifier scenario: bad number %s", text);
+      if (!(text.getc(i) inside {["0" : "9"]}))
+        $fatal(1, "classifier scenario: bad number %s", text);
     end
     return text.atoi();
   endfunction
@@ -156,8 +157,13 @@ module bae_classifier_integration
     int unsigned    group = SEGMENT_GROUPS;
 
     for (int s = 0; s < SEGMENT_GROUPS; s++) begin
-      if (segment_bank(s) == bank && item >= segment_first_item(s)
-          && item < segment_first_item(s) + ITEMS_PER_SCRUB_SEGMENT) begin
+      if (segment_bank(
+              s
+          ) == bank && item >= segment_first_item(
+              s
+          ) && item < segment_first_item(
+              s
+          ) + ITEMS_PER_SCRUB_SEGMENT) begin
         group = s;
       end
     end
@@ -204,10 +210,10 @@ module bae_classifier_integration
 
   // Bus transfers, one at a time
   initial begin
-    string      words[$];
-    logic [7:0] data [$];
-    logic       acks [$];
-    string      line;
+    string       words[$];
+    logic  [7:0] data [$];
+    logic        acks [$];
+    string       line;
 
     forever begin
       while (requests.size() == 0) @(request);
@@ -243,7 +249,8 @@ module bae_classifier_integration
       i2c_master.hold_checks <= 1'b0;
     end
     if (cycle_i == cycles_i - 2) begin
-      if (upset_injector.report() != 0) $fatal(1, "classifier integration: upset injector failures");
+      if (upset_injector.report() != 0)
+        $fatal(1, "classifier integration: upset injector failures");
       if (i2c_master.errors != 0) begin
         $fatal(1, "classifier integration: %0d SDA faults of the classifier", i2c_master.errors);
       end

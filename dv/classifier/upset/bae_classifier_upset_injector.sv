@@ -42,14 +42,14 @@ module bae_classifier_upset_injector
     int          cycle;
   } upset_t;
 
-  upset_t          outstanding              [$];
-  upset_t          requests                 [$];
-  int              request_cycles           [$];
-  int unsigned     register_order           [$];
-  int unsigned     segment_order            [$];
-  int unsigned     register_hits            [REGISTERS];
-  int unsigned     segment_hits             [SEGMENT_GROUPS];
-  int unsigned     worst_register           [REGISTERS];
+  upset_t          outstanding        [             $];
+  upset_t          requests           [             $];
+  int              request_cycles     [             $];
+  int unsigned     register_order     [             $];
+  int unsigned     segment_order      [             $];
+  int unsigned     register_hits      [     REGISTERS];
+  int unsigned     segment_hits       [SEGMENT_GROUPS];
+  int unsigned     worst_register     [     REGISTERS];
   int unsigned     period = 0;
   longint unsigned random_state;
   int              log_file = 0;
@@ -119,7 +119,8 @@ module bae_classifier_upset_injector
 
     if (upset.kind == UPSET_ITEM) return ITEM_LIMIT;
     name = register_name(upset.target);
-    if (name.substr(0, RESET_SYNCHRONIZER.len() - 1) == RESET_SYNCHRONIZER) return SYNCHRONIZER_LIMIT;
+    if (name.substr(0, RESET_SYNCHRONIZER.len() - 1) == RESET_SYNCHRONIZER)
+      return SYNCHRONIZER_LIMIT;
     return REGISTER_LIMIT;
   endfunction
 
@@ -135,8 +136,17 @@ module bae_classifier_upset_injector
       return $sformatf("register %s %0d %0d", register_name(upset.target), upset.copy,
                        upset.bit_index);
     end
-    return $sformatf("item %0d %0d %0d %0d", segment_bank(upset.target), item_of(upset),
-                     upset.copy, upset.bit_index);
+    return $sformatf(
+        "item %0d %0d %0d %0d",
+        segment_bank(
+            upset.target
+        ),
+        item_of(
+            upset
+        ),
+        upset.copy,
+        upset.bit_index
+    );
   endfunction
 
   // Targets are taken from shuffled lists of every register and every
@@ -221,7 +231,7 @@ module bae_classifier_upset_injector
   // Every flip must be voted out again within the limit
   function automatic void check_corrections();
     upset_t still[$];
-    string  message;
+    string message;
 
     foreach (outstanding[i]) begin
       int unsigned age = cycle_i - outstanding[i].cycle;
@@ -230,9 +240,17 @@ module bae_classifier_upset_injector
         still.push_back(outstanding[i]);
       end else if (corrected(outstanding[i])) begin
         if (age > repair_limit(outstanding[i])) begin
-          fail($sformatf("%s flipped in cycle %0d was repaired after %0d cycles, not within %0d",
-                         describe(outstanding[i]), outstanding[i].cycle, age,
-                         repair_limit(outstanding[i])));
+          fail($sformatf(
+               "%s flipped in cycle %0d was repaired after %0d cycles, not within %0d",
+               describe(
+                   outstanding[i]
+               ),
+               outstanding[i].cycle,
+               age,
+               repair_limit(
+                   outstanding[i]
+               )
+               ));
         end
         if (outstanding[i].kind == UPSET_REGISTER) begin
           if (age > worst_register[outstanding[i].target]) begin
@@ -290,7 +308,9 @@ module bae_classifier_upset_injector
       for (int s = 0; s < SEGMENT_GROUPS; s++) begin
         int unsigned first = segment_first_item(s);
 
-        if (segment_bank(s) == bank && item >= first && item < first + ITEMS_PER_SCRUB_SEGMENT) begin
+        if (segment_bank(
+                s
+            ) == bank && item >= first && item < first + ITEMS_PER_SCRUB_SEGMENT) begin
           upset.target = s;
         end
       end
@@ -325,7 +345,9 @@ module bae_classifier_upset_injector
 
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "classifier upset injector: cannot open %s", path);
-    while ($fgets(line, file) != 0) begin
+    while ($fgets(
+        line, file
+    ) != 0) begin
       words = {};
       start = -1;
       for (int i = 0; i <= line.len(); i++) begin
@@ -361,8 +383,12 @@ module bae_classifier_upset_injector
         if (segment_bits(s) != 0 && segment_hits[s] == 0) segments_missed++;
       end
       if (registers_missed + segments_missed != 0) begin
-        fail($sformatf("+classifier_upset_period=%0d given, but %0d registers and %0d segments were never flipped",
-                       period, registers_missed, segments_missed));
+        fail($sformatf(
+             "+classifier_upset_period=%0d given, but %0d registers and %0d segments were never flipped",
+             period,
+             registers_missed,
+             segments_missed
+             ));
       end
     end
     if (outstanding.size() != 0) begin
@@ -403,15 +429,16 @@ module bae_classifier_upset_injector
     item_bits = 0;
     for (int r = 0; r < REGISTERS; r++) begin
       register_bits += register_width(r);
-      register_hits[r] = 0;
+      register_hits[r]  = 0;
       worst_register[r] = 0;
     end
     for (int s = 0; s < SEGMENT_GROUPS; s++) begin
       item_bits += segment_bits(s);
       segment_hits[s] = 0;
     end
-    $display("classifier upset injector: %0d register copies (%0d bits), %0d segment copies (%0d bits)",
-             COPIES * REGISTERS, COPIES * register_bits, COPIES * SEGMENT_GROUPS, COPIES * item_bits);
+    $display(
+        "classifier upset injector: %0d register copies (%0d bits), %0d segment copies (%0d bits)",
+        COPIES * REGISTERS, COPIES * register_bits, COPIES * SEGMENT_GROUPS, COPIES * item_bits);
   end
 
   // Flips go in mid-cycle, 1 ps after the falling edge, so that every
