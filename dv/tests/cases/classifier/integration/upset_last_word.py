@@ -1,4 +1,4 @@
-"""Flips in every bit of every copy of the decision sequencer and link receiver state, each in the cycle of a frame's last word or the cycle after."""
+"""Flips in every bit of every copy of the decision sequencer state, each in the cycle of a frame's last word or one of the five that follow up to its decision, and of the link receiver state in every word of a frame."""
 
 SEED = 6317
 BUILDS = ("small",)
@@ -7,6 +7,7 @@ SEQUENCER = "u_decision_sequencer.u_state"
 RECEIVER = "u_link_receiver.u_control"
 FIRST_FRAME = 40
 LAST_WORD = 7
+LATENCY = 5
 COPIES = 3
 
 CONTROL = 0x0010
@@ -23,11 +24,11 @@ def build(encoder, classifier):
 
 
 def upsets(encoder, classifier, targets):
-    """One flip per frame: in the last word of a frame for both registers, and in the cycle after it
-    for the sequencer, then UPSETS and FRAMES read."""
+    """One flip per frame, from the last word to the decision cycle for the sequencer and in one of
+    the frame's words for the receiver, then UPSETS and FRAMES read."""
     requests = []
     frame = FIRST_FRAME
-    for name, offsets in ((SEQUENCER, (0, 1)), (RECEIVER, (0,))):
+    for name, offsets in ((SEQUENCER, range(LATENCY + 1)), (RECEIVER, range(-LAST_WORD, 1))):
         if name not in targets:
             encoder.error(f"the upset target list has no register {name}")
         for offset in offsets:
