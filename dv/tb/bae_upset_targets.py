@@ -215,7 +215,6 @@ def main(arguments=None):
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--top", default="bae_top")
     parser.add_argument("--instance", default="dut", help="instance name of the top in the testbench")
-    parser.add_argument("--segment-module", default=SEGMENT_MODULE, help="module of one copy of a store segment")
     parser.add_argument("--item-type", default="bae_item_t", help="type of one stored item")
     parser.add_argument("--items-per-segment", default="ITEMS_PER_SEGMENT",
                         help="constant that gives the items of one segment")
@@ -224,7 +223,7 @@ def main(arguments=None):
     try:
         found = instances(elaborate(options.verilator, options.file_list, options.top), options.top)
         registers = group(found, REGISTER_MODULE, lambda path, module: parameter(module, "WIDTH"))
-        segments = group(found, options.segment_module, segment_detail)
+        segments = group(found, SEGMENT_MODULE, segment_detail)
         if not registers or not segments:
             raise TargetError(f"found {len(registers)} registers and {len(segments)} weight segments")
     except TargetError as error:
