@@ -87,4 +87,4 @@ test-classifier:
 # upset cases on this testbench with the upset injector bound into it
 include dv/classifier/integration/integration.mk
 include dv/classifier/upset/upset.mk
-CLS_RUNS += $(INTEGRATION_RESULTS) $(UPSET_RESULTS)
+CLS_RUNS += $(INTEGRATION_RESULTS) $(UPSET_RUNS)
