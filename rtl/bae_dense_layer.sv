@@ -395,8 +395,10 @@ module bae_dense_layer
       assign view_step  = stage_step(view_q, DENSE_ISSUE_START + GROUP);
 `endif
 
-      `BAE_ASSERT(a_activation_held, view_step != '0 |-> $stable(activation_i[GROUP][j]), clk_i,
-                  rst_ni)
+      // A re-phase moves the activation loads along with the phase, so only the
+      // frames it keeps are checked
+      `BAE_ASSERT(a_activation_held,
+                  view_valid && view_step != '0 |-> $stable(activation_i[GROUP][j]), clk_i, rst_ni)
       `BAE_ASSERT(a_operands_idle, (!view_valid || !nonzero_i[GROUP][j]) |-> weight == '0, clk_i,
                   rst_ni)
       `BAE_ASSERT(a_operands_follow_view,
