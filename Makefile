@@ -12,27 +12,33 @@ YOSYS ?= yosys
 
 all: lint elab test
 
-# Lint: Verilator -Wall and slang on each build
+# Lint: Verilator -Wall and slang on each build of each block, as
+# <file list>:<top>
+LINT_BUILDS := $(foreach b,$(BUILDS),bae_$(b):bae_top bae_classifier_$(b):bae_classifier)
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall --top-module bae_top -f rtl/bae_$$b.f \
+	@for build in $(LINT_BUILDS); do \
+	  list=$${build%%:*}; top=$${build#*:}; \
+	  echo "lint verilator $$list"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top -f rtl/$$list.f \
 	    rtl/lint_waivers.vlt || exit 1; \
 	done
 
 lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint slang $$b"; \
-	  $(SLANG) -q -f rtl/bae_$$b.f --top bae_top -Wextra -Werror || exit 1; \
+	@for build in $(LINT_BUILDS); do \
+	  list=$${build%%:*}; top=$${build#*:}; \
+	  echo "lint slang $$list"; \
+	  $(SLANG) -q -f rtl/$$list.f --top $$top -Wextra -Werror || exit 1; \
 	done
 
 # Elaboration checks in Yosys
 elab:
-	@for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  BAE_BUILD=$$b $(YOSYS) -q -c syn/elab.tcl || exit 1; \
+	@for build in $(LINT_BUILDS); do \
+	  list=$${build%%:*}; top=$${build#*:}; \
+	  echo "elab $$list"; \
+	  BAE_FILE_LIST=rtl/$$list.f BAE_TOP=$$top $(YOSYS) -q -c syn/elab.tcl || exit 1; \
 	done
 
 # Tests: unit tests, top-level cases and coverage (make test, unit, unit-<name>,

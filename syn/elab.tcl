@@ -1,7 +1,8 @@
 # Elaboration check: no unintended latch, combinational loop, undriven or multiply driven net
-set build $::env(BAE_BUILD)
-yosys read_slang -f rtl/bae_${build}.f --top bae_top --keep-hierarchy
-yosys hierarchy -check -top bae_top
+set file_list $::env(BAE_FILE_LIST)
+set top $::env(BAE_TOP)
+yosys read_slang -f $file_list --top $top --keep-hierarchy
+yosys hierarchy -check -top $top
 yosys proc
 yosys opt_clean
 
