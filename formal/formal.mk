@@ -37,6 +37,48 @@ FORMAL_PROOFS := \
   recovery.small_cover \
   latency.frames \
   latency.lane \
+  tree_voter.small_mask0 \
+  tree_voter.small_mask1 \
+  tree_voter.small_mask2 \
+  tree_voter.small_mask3 \
+  tree_voter.small_mask4 \
+  tree_voter.small_mask5 \
+  tree_voter.small_mask6 \
+  tree_voter.small_mask7 \
+  tree_voter.small_mask8 \
+  tree_voter.small_mask9 \
+  tree_voter.small_mask10 \
+  tree_voter.small_mask11 \
+  tree_voter.large_mask0 \
+  tree_voter.large_mask1 \
+  tree_voter.large_mask2 \
+  tree_voter.large_mask3 \
+  tree_voter.large_mask4 \
+  tree_voter.large_mask5 \
+  tree_voter.large_mask6 \
+  tree_voter.large_mask7 \
+  tree_voter.large_mask8 \
+  tree_voter.large_mask9 \
+  tree_voter.large_mask10 \
+  tree_voter.large_mask11 \
+  tree_voter.large_mask12 \
+  tree_voter.large_mask13 \
+  tree_voter.large_mask14 \
+  tree_voter.large_mask15 \
+  tree_voter.large_mask16 \
+  tree_voter.large_mask17 \
+  tree_voter.large_mask18 \
+  tree_voter.large_mask19 \
+  tree_voter.large_mask20 \
+  tree_voter.large_mask21 \
+  tree_voter.large_mask22 \
+  tree_voter.large_mask23 \
+  classifier_recovery.small_prove \
+  classifier_recovery.large_prove \
+  classifier_recovery.small_cover \
+  classifier_latency.small_prove \
+  classifier_latency.large_prove \
+  classifier_latency.small_cover \
   latency.cover
 
 # Simulation runs, as <harness>_<build>, one a line
@@ -47,12 +89,15 @@ FORMAL_SIMS := \
   weight_store_miter_small \
   sequencer_recovery_small \
   sequencer_recovery_large \
-  latency_check_small
+  latency_check_small \
+  tree_segment_small \
+  classifier_recovery_small \
+  classifier_latency_small
 
 # Runs that take longest start first, so that they do not finish last. A name
 # that is not in the lists above is ignored.
 FORMAL_FIRST ?= latency.frames recovery.large_prove store_voter.large_store latency.cover sim_weight_store_miter_small \
-  sim_latency_check_small
+  sim_latency_check_small sim_tree_segment_small sim_classifier_latency_small sim_classifier_recovery_small
 
 FORMAL_PROOF_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_PROOFS))
 FORMAL_SIM_RESULTS := $(addprefix $(FORMAL_BUILD)/results/sim_,$(FORMAL_SIMS))
@@ -79,7 +124,16 @@ FORMAL_TASK = $(patsubst .%,%,$(suffix $*))
 # per prefix and tasks of one file running side by side would share it
 FORMAL_TASK_DIR = $(FORMAL_BUILD)/$(basename $*)-$(FORMAL_TASK)
 FORMAL_WORK = $(FORMAL_TASK_DIR)/$(basename $*)_$(FORMAL_TASK)
-FORMAL_BENCH = bae_$(patsubst %_small,%,$(patsubst %_large,%,$(1)))
+FORMAL_SIM_NAME = $(patsubst %_small,%,$(patsubst %_large,%,$(1)))
+FORMAL_BENCH = $(or $(FORMAL_SIM_BENCH_$(call FORMAL_SIM_NAME,$(1))),bae_$(call FORMAL_SIM_NAME,$(1)))
+
+# Classifier runs read the classifier's file lists. A run may name a harness
+# of another name, and defines and sources of its own.
+FORMAL_SIM_LIST = rtl/bae_$(if $(filter classifier_% tree_%,$(1)),classifier_)$(lastword $(subst _, ,$(1))).f
+FORMAL_SIM_BENCH_tree_segment := bae_weight_segment_miter
+FORMAL_SIM_DEFINES_tree_segment := +define+BAE_TREE_STORE
+FORMAL_SIM_SOURCES_classifier_recovery := formal/sim/bae_link_source.sv
+FORMAL_SIM_SOURCES_classifier_latency := formal/sim/bae_link_source.sv
 
 .PHONY: formal formal-proofs formal-sim $(FORMAL_PROOF_RESULTS) $(FORMAL_SIM_RESULTS)
 
@@ -103,8 +157,10 @@ $(FORMAL_SIM_RESULTS): $(FORMAL_BUILD)/results/sim_%:
 	@rm -f $@
 	@start=$$(date +%s); \
 	if $(VERILATOR) $(FORMAL_SIM_FLAGS) $(call FORMAL_SIM_ASSERTIONS,$*) \
-	     -f rtl/bae_$(lastword $(subst _, ,$*)).f --top-module $(call FORMAL_BENCH,$*)_tb \
+	     $(FORMAL_SIM_DEFINES_$(call FORMAL_SIM_NAME,$*)) \
+	     -f $(call FORMAL_SIM_LIST,$*) --top-module $(call FORMAL_BENCH,$*)_tb \
 	     --Mdir $(FORMAL_BUILD)/sim/$* formal/$(call FORMAL_BENCH,$*).sv \
+	     $(FORMAL_SIM_SOURCES_$(call FORMAL_SIM_NAME,$*)) \
 	     formal/sim/$(call FORMAL_BENCH,$*)_tb.sv > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
 	  && $(FORMAL_BUILD)/sim/$*/V$(call FORMAL_BENCH,$*)_tb $(FORMAL_SIM_RUN_FLAGS) \
 	     > $(FORMAL_BUILD)/sim/$*/sim.log 2>&1 \
