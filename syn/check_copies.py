@@ -60,12 +60,14 @@ def main():
     parser.add_argument("--rtlil", required=True)
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--liberty", required=True)
+    parser.add_argument("--top", choices=["bae_top", "bae_classifier"], default="bae_top")
     args = parser.parse_args()
+    resets = ("u_reset",) if args.top == "bae_classifier" else ("u_cfg_reset", "u_core_reset")
 
     # The flow's elaboration of the RTL, with only constant bits removed
     rtl_stats = module_stats([
         f"read_rtlil {args.rtlil}",
-        "hierarchy -top bae_top",
+        f"hierarchy -top {args.top}",
         "proc",
         "opt_expr A:keep_hierarchy",
         "opt_dff A:keep_hierarchy",
@@ -79,7 +81,7 @@ def main():
         module_stats([
             f"read_liberty -lib {args.liberty}",
             f"read_verilog {args.netlist}",
-            "hierarchy -top bae_top",
+            f"hierarchy -top {args.top}",
         ]),
         CELL_FLOP,
     )
@@ -128,8 +130,8 @@ def main():
             failures.append(f"{name[1:]}: flops not all clocked by the copy's own gate")
 
     # The reset voters must stay the four fixed cells of the consensus form
-    for reset in ("u_cfg_reset", "u_core_reset"):
-        kept = re.search(rf"^module \\bae_reset_sync\$bae_top\.{reset} .*?^endmodule", text, re.M | re.S)
+    for reset in resets:
+        kept = re.search(rf"^module \\bae_reset_sync\${args.top}\.{reset} .*?^endmodule", text, re.M | re.S)
         scope, prefix = (kept.group(0), "") if kept else (text, rf"{reset}\.")
         for cell, kind in (("u_ab", "nand2"), ("u_bc", "nand2"), ("u_ca", "nand2"), ("u_or", "nand3")):
             if not re.search(rf"sg13g2_{kind}_1 \\{prefix}u_vote\.{cell} ", scope):
@@ -137,7 +139,7 @@ def main():
 
     for failure in failures:
         print(f"copy check: {failure}")
-    print(f"copy check, {args.build} build: {len(groups)} groups, {len(rtl)} copies, "
+    print(f"copy check, {args.top} {args.build} build: {len(groups)} groups, {len(rtl)} copies, "
           f"{sum(rtl.values())} flops in the RTL, {sum(netlist.get(n, 0) for n in rtl)} in the netlist, "
           f"{gated_copies} gated copies, {netlist_gates} gates in the netlist copies")
     if not rtl:

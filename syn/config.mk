@@ -23,6 +23,21 @@ ifeq ($(BAE_BUILD),small)
 endif
 export SDC_FILE = $(BAE_ROOT)/syn/constraint.sdc
 
+# The trigger classifier (BAE_UNIT=bae_classifier) is synthesized from its own
+# file list, with the same SDC
+ifeq ($(BAE_UNIT),bae_classifier)
+  export DESIGN_NICKNAME = bae_classifier_$(BAE_BUILD)
+  export VERILOG_FILES = $(addprefix $(BAE_ROOT)/,$(shell grep '\.sv$$' $(BAE_ROOT)/rtl/bae_classifier_$(BAE_BUILD).f))
+  export SYNTH_KEEP_MODULES = \
+	bae_reset_sync$$bae_classifier.u_reset \
+	bae_link_receiver$$bae_classifier.u_link_receiver \
+	bae_decision_sequencer$$bae_classifier.u_decision_sequencer \
+	bae_tree_store$$bae_classifier.u_tree_store \
+	bae_tree_evaluator$$bae_classifier.u_tree_evaluator \
+	bae_score_unit$$bae_classifier.u_score_unit \
+	bae_classifier_regs$$bae_classifier.u_classifier_regs
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

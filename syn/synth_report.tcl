@@ -4,8 +4,9 @@ set library_dir $::env(BAE_LIBRARY_DIR)
 define_corners slow fast
 read_liberty -corner slow $library_dir/sg13g2_stdcell_slow_1p08V_125C.lib
 read_liberty -corner fast $library_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
+set top [expr {[info exists ::env(BAE_TOP)] ? $::env(BAE_TOP) : "bae_top"}]
 read_verilog $::env(BAE_NETLIST)
-link_design bae_top
+link_design $top
 read_sdc [file join [file dirname [info script]] constraint.sdc]
 
 # Before placement one vote cell drives every reset pin of its domain, so
@@ -23,7 +24,7 @@ puts [format "cells %d, of which %d buffers, flops %d" $cells $buffers $flops]
 # Counts per unit
 # Units are kept modules in the netlist, so a leaf cell belongs to the unit
 # named by the first level of its instance path.
-set units {
+set units [dict create bae_top {
   u_input_capture           "input capture"
   u_sequencer               "sequencer"
   u_weight_store            "weight store"
@@ -34,7 +35,16 @@ set units {
   u_fcmd_decoder            "fast-command decoder"
   u_cfg_reset               "reset synchronizers"
   u_core_reset              "reset synchronizers"
-}
+} bae_classifier {
+  u_link_receiver           "link receiver"
+  u_decision_sequencer      "decision sequencer"
+  u_tree_store              "tree store"
+  u_tree_evaluator          "tree evaluator"
+  u_score_unit              "score unit"
+  u_classifier_regs         "I2C target"
+  u_reset                   "reset synchronizer"
+}]
+set units [dict get $units $top]
 set registers {}
 foreach register [all_registers -edge_triggered] {
   dict set registers [get_full_name $register] 1
