@@ -21,35 +21,60 @@ COVERAGE_BUILD := build/coverage
 
 # Bind modules whose cover points the merged data must hold
 COVER_MODULES := bae_cover,bae_i2c_cover,bae_store_cover
+CLASSIFIER_COVER_MODULES := bae_classifier_cover
 
-.PHONY: coverage
+# Unit tests of the classifier, whose data go into the classifier's report
+# only
+CLASSIFIER_COVERAGE_UNITS := classifier_control tree_store
+CLASSIFIER_UNIT_RESULTS = $(foreach unit,$(CLASSIFIER_COVERAGE_UNITS),$(UNIT_RESULTS_$(unit)))
 
-# Reuses the results and data of make test, runs only what is missing, then
-# merges every run's data and reports per unit. A run without data fails the
-# target unless it is a known failure.
+.PHONY: coverage coverage-autoencoder coverage-classifier
+
 coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-autoencoder || status=1; \
+	$(MAKE) --no-print-directory coverage-classifier || status=1; \
+	exit $$status
+
+# One report: $(1) folder, $(2) shell words that give the results, $(3)
+# report options. Reuses the results and data of make test, runs only what is
+# missing, then merges every run's data and reports per unit. A run without
+# data fails the target unless it is a known failure.
+define COVERAGE_REPORT
 	@test "$(BAE_COVERAGE)" = 1 || { echo "coverage: needs BAE_COVERAGE=1"; exit 1; }
-	@mkdir -p $(COVERAGE_BUILD)
-	@top="$(TOP_RUNS)"; \
-	test -n "$$top" || { echo "coverage: no top-level runs from dv/tests/cases"; exit 1; }; \
-	results="$$top $(UNIT_RESULTS)"; \
+	@mkdir -p $(1)
+	@results="$(2)"; \
+	test -n "$$results" || { echo "coverage: no runs"; exit 1; }; \
 	$(MAKE) --no-print-directory -s -k $(RUN_JOBS) $$results || true; \
 	data=""; missing=0; \
 	for result in $$results; do \
-	  folder=$${result%/result}; name=$${folder#build/tests/}; \
+	  folder=$${result%/result}; name=$${folder#build/}; name=$${name/tests\//}; \
 	  if [ -f $$folder/coverage.dat ]; then data="$$data $$folder/coverage.dat"; \
 	  elif grep -q "^$$name " dv/tests/known_failures.txt 2>/dev/null; then \
 	    echo "no coverage data from $$folder (known failure)"; \
 	  else echo "no coverage data from $$folder"; missing=$$((missing + 1)); fi; \
 	done; \
 	test -n "$$data" || { echo "coverage: no data"; exit 1; }; \
-	rm -rf $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/annotated; \
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $$data > $(COVERAGE_BUILD)/merge.log 2>&1 \
-	  || { cat $(COVERAGE_BUILD)/merge.log; exit 1; }; \
-	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/merged.dat \
-	  > $(COVERAGE_BUILD)/annotate.log 2>&1 || { cat $(COVERAGE_BUILD)/annotate.log; exit 1; }; \
-	$(PYTHON) dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat --exclusions dv/coverage/exclusions.txt \
-	  --cover-modules $(COVER_MODULES) --details $(COVERAGE_BUILD)/uncovered.txt \
-	  | tee $(COVERAGE_BUILD)/report.txt; status=$${PIPESTATUS[0]}; \
+	rm -rf $(1)/merged.dat $(1)/annotated; \
+	$(VERILATOR_COVERAGE) --write $(1)/merged.dat $$data > $(1)/merge.log 2>&1 \
+	  || { cat $(1)/merge.log; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(1)/annotated $(1)/merged.dat \
+	  > $(1)/annotate.log 2>&1 || { cat $(1)/annotate.log; exit 1; }; \
+	$(PYTHON) dv/coverage/report.py $(1)/merged.dat $(3) --details $(1)/uncovered.txt \
+	  | tee $(1)/report.txt; status=$${PIPESTATUS[0]}; \
 	echo "$$(echo $$data | wc -w) runs merged, $$missing runs without data"; \
 	test $$status -eq 0 && test $$missing -eq 0
+endef
+
+# The autoencoder: its top-level cases and the other unit tests
+coverage-autoencoder:
+	@top="$(TOP_RUNS)"; \
+	test -n "$$top" || { echo "coverage: no top-level runs from dv/tests/cases"; exit 1; }
+	$(call COVERAGE_REPORT,$(COVERAGE_BUILD),$(TOP_RUNS) $(filter-out $(CLASSIFIER_UNIT_RESULTS),$(UNIT_RESULTS)),\
+	  --exclusions dv/coverage/exclusions.txt --cover-modules $(COVER_MODULES))
+
+# The classifier: its cases, the integration runs and its unit tests
+coverage-classifier:
+	$(call COVERAGE_REPORT,$(COVERAGE_BUILD)/classifier,$(CLS_RUNS) $(CLASSIFIER_UNIT_RESULTS),\
+	  --block classifier --exclusions dv/coverage/classifier_exclusions.txt \
+	  --cover-modules $(CLASSIFIER_COVER_MODULES))

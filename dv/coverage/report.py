@@ -26,9 +26,21 @@ UNITS = (
     ("primitives, package and top", ("*",)),
 )
 
+# The same for the trigger classifier
+CLASSIFIER_UNITS = (
+    ("link receiver", ("bae_link_receiver*",)),
+    ("decision sequencer", ("bae_decision_sequencer*",)),
+    ("tree store", ("bae_tree_store*", "bae_weight_*")),
+    ("tree evaluator", ("bae_tree_evaluator*",)),
+    ("score unit", ("bae_score_unit*",)),
+    ("I2C bus and registers", ("bae_classifier_regs*", "bae_i2c_*")),
+    ("primitives, package and top", ("*",)),
+)
+
 EXCLUSION_KINDS = ("assertion-code", "assertion-macros", "assertion-functions", "return-arms", "function",
                    "point")
 DESIGN_LISTS = ("rtl/bae_large.f", "rtl/bae_small.f")
+CLASSIFIER_LISTS = ("rtl/bae_classifier_large.f", "rtl/bae_classifier_small.f")
 
 
 class ReportError(Exception):
@@ -192,10 +204,10 @@ def point_name(point):
     return point.get("page", "").partition("/")[2] + "." + point.get("o", "")
 
 
-def design_files():
+def design_files(lists):
     """RTL files of both builds, from their file lists."""
     paths = set()
-    for listing in DESIGN_LISTS:
+    for listing in lists:
         for line in Path(listing).read_text().splitlines():
             line = line.strip()
             if line.endswith(".sv"):
@@ -210,19 +222,31 @@ def main():
     parser.add_argument("--cover-modules", default="",
                         help="comma-separated bind modules that must have cover points in the data")
     parser.add_argument("--details", help="file for the lines, branches and points not covered")
+    parser.add_argument("--block", choices=("autoencoder", "classifier"), default="autoencoder",
+                        help="block whose RTL files and cover points are reported; the classifier's"
+                        " report counts only its own files and the points of the cover modules")
     options = parser.parse_args()
+
+    classifier = options.block == "classifier"
+    units = CLASSIFIER_UNITS if classifier else UNITS
+    lists = CLASSIFIER_LISTS if classifier else DESIGN_LISTS
+    cover_modules = list(filter(None, options.cover_modules.split(",")))
 
     points = read_points(options.data)
     exclusions = read_exclusions(options.exclusions)
     rtl = [point for point in points if point.get("f", "").startswith("rtl/") and point.get("t") != "user"]
     user = [point for point in points if point.get("t") == "user"]
+    if classifier:
+        own = design_files(lists)
+        rtl = [point for point in rtl if point["f"] in own]
+        user = [point for point in user if point_name(point).partition(".")[0] in cover_modules]
     if not rtl:
         raise ReportError(f"{options.data}: no line or branch points of rtl/")
     if not user:
         raise ReportError(f"{options.data}: no cover points")
 
     files = {}
-    for path in sorted(design_files() | {point["f"] for point in rtl}):
+    for path in sorted(design_files(lists) | {point["f"] for point in rtl}):
         if not Path(path).is_file():
             raise ReportError(f"{path}: source not found (run from the repository root)")
         files[path] = Path(path).read_text().splitlines()
@@ -258,7 +282,7 @@ def main():
 
     rows = []
     mapped = set()
-    for unit, patterns in UNITS:
+    for unit, patterns in units:
         paths = [path for path in files if path not in mapped
                  and any(fnmatch.fnmatch(Path(path).stem, pattern) for pattern in patterns)]
         mapped.update(paths)
@@ -296,7 +320,7 @@ def main():
     hits = defaultdict(int)
     for point in user:
         hits[point_name(point)] += point["count"]
-    for module in filter(None, options.cover_modules.split(",")):
+    for module in cover_modules:
         if not any(name.startswith(module + ".") for name in hits):
             failures.append(f"no cover points of {module} in the data")
     waived = {exclusion["target"]: exclusion for exclusion in exclusions if exclusion["kind"] == "point"}
