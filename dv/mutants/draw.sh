@@ -1,13 +1,21 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults for the mutant table. Run once; later draws only append rows.
-# usage: dv/mutants/draw.sh COUNT SEED [control|data|both] >> dv/mutants/mutants.tsv
+# usage: dv/mutants/draw.sh COUNT SEED [control|data|both] [autoencoder|classifier] >> dv/mutants/mutants.tsv
 set -eu
 count=${1:-30}
 seed=${2:-1}
 kinds=${3:-both}
+block=${4:-autoencoder}
 
-control_files="bae_lane_rx bae_sequencer bae_weight_store bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
-data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_framer"
+# The classifier's rows are shared out among its units by weight, so that
+# the largest file does not take most of them
+if [ "$block" = classifier ]; then
+  control_files="bae_link_receiver:3 bae_decision_sequencer:2 bae_tree_store:2 bae_classifier_regs:3"
+  data_files="bae_tree_evaluator:4 bae_score_unit:6"
+else
+  control_files="bae_lane_rx bae_sequencer bae_weight_store bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
+  data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_framer"
+fi
 
 # Fixed operator list, tried in this order on each drawn line
 operators=(
@@ -31,9 +39,17 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null
 }
 
+# Lines of a file as N:text, without those that only assertions compile
+logic_lines() {
+  awk '/^[[:space:]]*`ifdef BAE_ASSERTIONS_ON/ { skip = 1; depth = 0 }
+    skip && /^[[:space:]]*`if(n?def)? / { depth++ }
+    skip && /^[[:space:]]*`endif/ { if (--depth == 0) { skip = 0; next } }
+    !skip { print FNR ":" $0 }' "$1"
+}
+
 candidates() {
   for unit in $1; do
-    grep -nE "==|!=|&&|\|\||\+ 1| < | > |1'b[01]| & | \| | \^ |!|~" "rtl/$unit.sv" |
+    logic_lines "rtl/$unit.sv" | grep -E "^[0-9]+:.*(==|!=|&&|\|\||\+ 1| < | > |1'b[01]| & | \| | \^ |!|~)" |
       grep -vE 'BAE_ASSERT|\|->|\|=>|for \(|^\s*[0-9]+:\s*//|assert|import|localparam|parameter|input|output|logic|module|<= *\S+;$' |
       sed "s|^|$unit:|"
   done | taken_out
@@ -56,12 +72,20 @@ test_of() {
     bae_fcmd_decoder) echo unit-fcmd ;;
     bae_i2c_bus | bae_i2c_regs) echo unit-i2c ;;
     bae_conv_layer | bae_dense_layer | bae_mac_array) echo unit-mac ;;
+    bae_link_receiver | bae_decision_sequencer) echo unit-classifier_control ;;
+    bae_tree_store) echo unit-tree_store ;;
+    bae_tree_evaluator | bae_score_unit) echo test-classifier-small-random_mix ;;
+    bae_classifier_regs) echo test-classifier-small-counter_clear ;;
     *) echo test-top-small ;;
   esac
 }
 
 draw() {
   local kind=$1 files=$2 number=$3
+  if [[ "$files" == *:* ]]; then
+    shared "$kind" "$files" "$number"
+    return
+  fi
   candidates "$files" | shuf --random-source=<(random_source) |
     while IFS= read -r entry; do
       unit=${entry%%:*}
@@ -79,6 +103,21 @@ draw() {
         fi
       done
     done | head -n "$number"
+}
+
+# Rows of unit:weight entries, weights scaled to the number asked for. A unit
+# with too few candidate lines leaves the rest of its share to the last unit.
+shared() {
+  local kind=$1 files=$2 number=$3 total=0 given=0 entry weight share rows
+  for entry in $files; do total=$((total + ${entry#*:})); done
+  for entry in $files; do
+    weight=${entry#*:}
+    share=$(((number * weight + total / 2) / total))
+    [ "$entry" = "${files##* }" ] && share=$((number - given))
+    rows=$(draw "$kind" "${entry%%:*}" "$share")
+    [ -n "$rows" ] && printf '%s\n' "$rows"
+    given=$((given + $(printf '%s' "$rows" | grep -c . || true)))
+  done
 }
 
 case $kinds in

@@ -1,6 +1,8 @@
 # Mutant runs: every row of dv/mutants/mutants.tsv whose unit is in MUTANT_UNITS
 MUTANT_UNITS ?= bae_lane_rx bae_input_capture bae_sequencer bae_weight_store bae_fcmd_decoder \
-  bae_i2c_bus bae_i2c_regs bae_conv_layer bae_dense_layer bae_mac_array bae_framer
+  bae_i2c_bus bae_i2c_regs bae_conv_layer bae_dense_layer bae_mac_array bae_framer \
+  bae_link_receiver bae_decision_sequencer bae_tree_store bae_tree_evaluator bae_score_unit \
+  bae_classifier_regs
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD_DIR)/mutants
@@ -10,7 +12,11 @@ MUTANT_BUILD := $(BUILD_DIR)/mutants
 # is harmless. The OPT_ variables reach the C++ build that Verilator runs, where
 # -O0 halves the compile time and costs less than it saves on these short runs.
 MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
-  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 CLS_SIM_TIMEOUT=86400
+
+# The classifier cases stop a simulation after CLS_SIM_TIMEOUT seconds and
+# fail it. A hung mutant must end as a time-out of run.sh instead, which is
+# no kill, so the limit above is far beyond that of run.sh.
 
 # Flags added for one test. The large store bench simulates for about 100 s
 # of CPU time at -O0 and 20 s at -O1, which is worth the longer compile.
@@ -80,3 +86,10 @@ test-top-small-%:
 	@test -f dv/tests/cases/$*.py || { echo "no top-level case $*"; exit 1; }
 	@$(MAKE) --no-print-directory test-top-small TOP_CASES=$*
 	@test "$$(cat build/tests/small/$*/result 2>/dev/null)" = pass
+
+# One small-build classifier case as a test of its own, for rows that name it
+test-classifier-small-%:
+	@test -f dv/tests/cases/classifier/$*.py || { echo "no classifier case $*"; exit 1; }
+	@rm -f build/classifier/tests/small/$*/result
+	@$(MAKE) --no-print-directory build/classifier/tests/small/$*/result
+	@test "$$(cat build/classifier/tests/small/$*/result 2>/dev/null)" = pass

@@ -39,7 +39,10 @@ esac
 python3 "$apply" "rtl/$unit.sv" "$line" "$old" "bae_mutant_probe bae_mutant_probe bae_mutant_probe $old" \
   "$work/${unit}_probe.sv" --module "${unit}_probe" >/dev/null || finish error
 
-sources=$(grep '\.sv$' rtl/bae_small.f | grep -v "/$unit.sv$" | tr '\n' ' ')
+# Classifier units are read with the classifier's small file list
+list=rtl/bae_small.f
+grep -q "/$unit.sv$" "$list" || list=rtl/bae_classifier_small.f
+sources=$(grep '\.sv$' "$list" | grep -v "/$unit.sv$" | tr '\n' ' ')
 
 # A line that the proof does not compile, such as one inside an assertion
 # macro or a disabled ifdef, would be proved equal without being compared
