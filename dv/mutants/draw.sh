@@ -75,7 +75,7 @@ test_of() {
     bae_link_receiver | bae_decision_sequencer) echo unit-classifier_control ;;
     bae_tree_store) echo unit-tree_store ;;
     bae_tree_evaluator | bae_score_unit) echo test-classifier-small-random_mix ;;
-    bae_classifier_regs) echo test-classifier-small-counter_clear ;;
+    bae_classifier_regs) echo test-classifier-small-register_map ;;
     *) echo test-top-small ;;
   esac
 }

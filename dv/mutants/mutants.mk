@@ -23,7 +23,7 @@ MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
 MUTANT_MAKE_FLAGS_unit-store ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # Tests whose benches take longest start first, and so do their rows
-MUTANT_SLOW_TESTS ?= unit-store
+MUTANT_SLOW_TESTS ?= unit-store test-classifier-small-register_map unit-tree_store
 
 # Rows as id:test, read when make starts
 MUTANT_ROWS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
