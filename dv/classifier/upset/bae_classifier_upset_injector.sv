@@ -15,6 +15,14 @@ module bae_classifier_upset_injector
   localparam int unsigned SPREAD_CYCLES = 8;
   localparam longint unsigned DEFAULT_SEED = 64'd1;
 
+  // Repair times of the protection: a self-correcting register at the next
+  // edge, a reset synchronizer copy within two cycles, a tree copy at the
+  // next scrub visit of its segment
+  localparam int unsigned REGISTER_LIMIT = 1;
+  localparam int unsigned SYNCHRONIZER_LIMIT = 2;
+  localparam int unsigned ITEM_LIMIT = SCRUB_SEGMENTS;
+  localparam string RESET_SYNCHRONIZER = "u_reset.";
+
   typedef logic [ITEM_BITS-1:0] stored_item_t;
 
   `include "bae_classifier_upset_targets.svh"
@@ -34,14 +42,14 @@ module bae_classifier_upset_injector
     int          cycle;
   } upset_t;
 
-  upset_t          outstanding              [$];
-  upset_t          requests                 [$];
-  int              request_cycles           [$];
-  int unsigned     register_order           [$];
-  int unsigned     segment_order            [$];
-  int unsigned     register_hits            [REGISTERS];
-  int unsigned     segment_hits             [SEGMENT_GROUPS];
-  int unsigned     worst_register           [REGISTERS];
+  upset_t          outstanding        [             $];
+  upset_t          requests           [             $];
+  int              request_cycles     [             $];
+  int unsigned     register_order     [             $];
+  int unsigned     segment_order      [             $];
+  int unsigned     register_hits      [     REGISTERS];
+  int unsigned     segment_hits       [SEGMENT_GROUPS];
+  int unsigned     worst_register     [     REGISTERS];
   int unsigned     period = 0;
   longint unsigned random_state;
   int              log_file = 0;
@@ -106,6 +114,16 @@ module bae_classifier_upset_injector
     return items[upset.copy] == ((items[0] & items[1]) | (items[1] & items[2]) | (items[2] & items[0]));
   endfunction
 
+  function automatic int unsigned repair_limit(input upset_t upset);
+    string name;
+
+    if (upset.kind == UPSET_ITEM) return ITEM_LIMIT;
+    name = register_name(upset.target);
+    if (name.substr(0, RESET_SYNCHRONIZER.len() - 1) == RESET_SYNCHRONIZER)
+      return SYNCHRONIZER_LIMIT;
+    return REGISTER_LIMIT;
+  endfunction
+
   function automatic logic busy(input upset_kind_e kind, input int unsigned target);
     foreach (outstanding[i]) begin
       if (outstanding[i].kind == kind && outstanding[i].target == target) return 1'b1;
@@ -118,8 +136,17 @@ module bae_classifier_upset_injector
       return $sformatf("register %s %0d %0d", register_name(upset.target), upset.copy,
                        upset.bit_index);
     end
-    return $sformatf("item %0d %0d %0d %0d", segment_bank(upset.target), item_of(upset),
-                     upset.copy, upset.bit_index);
+    return $sformatf(
+        "item %0d %0d %0d %0d",
+        segment_bank(
+            upset.target
+        ),
+        item_of(
+            upset
+        ),
+        upset.copy,
+        upset.bit_index
+    );
   endfunction
 
   // Targets are taken from shuffled lists of every register and every
@@ -204,7 +231,7 @@ module bae_classifier_upset_injector
   // Every flip must be voted out again within the limit
   function automatic void check_corrections();
     upset_t still[$];
-    string  message;
+    string message;
 
     foreach (outstanding[i]) begin
       int unsigned age = cycle_i - outstanding[i].cycle;
@@ -212,6 +239,19 @@ module bae_classifier_upset_injector
       if (age == 0) begin
         still.push_back(outstanding[i]);
       end else if (corrected(outstanding[i])) begin
+        if (age > repair_limit(outstanding[i])) begin
+          fail($sformatf(
+               "%s flipped in cycle %0d was repaired after %0d cycles, not within %0d",
+               describe(
+                   outstanding[i]
+               ),
+               outstanding[i].cycle,
+               age,
+               repair_limit(
+                   outstanding[i]
+               )
+               ));
+        end
         if (outstanding[i].kind == UPSET_REGISTER) begin
           if (age > worst_register[outstanding[i].target]) begin
             worst_register[outstanding[i].target] = age;
@@ -268,7 +308,9 @@ module bae_classifier_upset_injector
       for (int s = 0; s < SEGMENT_GROUPS; s++) begin
         int unsigned first = segment_first_item(s);
 
-        if (segment_bank(s) == bank && item >= first && item < first + ITEMS_PER_SCRUB_SEGMENT) begin
+        if (segment_bank(
+                s
+            ) == bank && item >= first && item < first + ITEMS_PER_SCRUB_SEGMENT) begin
           upset.target = s;
         end
       end
@@ -303,7 +345,9 @@ module bae_classifier_upset_injector
 
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "classifier upset injector: cannot open %s", path);
-    while ($fgets(line, file) != 0) begin
+    while ($fgets(
+        line, file
+    ) != 0) begin
       words = {};
       start = -1;
       for (int i = 0; i <= line.len(); i++) begin
@@ -339,8 +383,12 @@ module bae_classifier_upset_injector
         if (segment_bits(s) != 0 && segment_hits[s] == 0) segments_missed++;
       end
       if (registers_missed + segments_missed != 0) begin
-        fail($sformatf("+classifier_upset_period=%0d given, but %0d registers and %0d segments were never flipped",
-                       period, registers_missed, segments_missed));
+        fail($sformatf(
+             "+classifier_upset_period=%0d given, but %0d registers and %0d segments were never flipped",
+             period,
+             registers_missed,
+             segments_missed
+             ));
       end
     end
     if (outstanding.size() != 0) begin
@@ -381,15 +429,16 @@ module bae_classifier_upset_injector
     item_bits = 0;
     for (int r = 0; r < REGISTERS; r++) begin
       register_bits += register_width(r);
-      register_hits[r] = 0;
+      register_hits[r]  = 0;
       worst_register[r] = 0;
     end
     for (int s = 0; s < SEGMENT_GROUPS; s++) begin
       item_bits += segment_bits(s);
       segment_hits[s] = 0;
     end
-    $display("classifier upset injector: %0d register copies (%0d bits), %0d segment copies (%0d bits)",
-             COPIES * REGISTERS, COPIES * register_bits, COPIES * SEGMENT_GROUPS, COPIES * item_bits);
+    $display(
+        "classifier upset injector: %0d register copies (%0d bits), %0d segment copies (%0d bits)",
+        COPIES * REGISTERS, COPIES * register_bits, COPIES * SEGMENT_GROUPS, COPIES * item_bits);
   end
 
   // Flips go in mid-cycle, 1 ps after the falling edge, so that every
