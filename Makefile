@@ -13,33 +13,33 @@ YOSYS ?= yosys
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on each build of each block, as
-# <file list>:<top>
+# <file list>:<top>. Each build is a target of its own, so make -j runs them
+# side by side.
 LINT_BUILDS := $(foreach b,$(BUILDS),bae_$(b):bae_top bae_classifier_$(b):bae_classifier)
+LINT_LISTS := $(foreach build,$(LINT_BUILDS),$(firstword $(subst :, ,$(build))))
+LINT_TOP = $(lastword $(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
+
+.PHONY: $(addprefix lint-verilator-,$(LINT_LISTS)) $(addprefix lint-slang-,$(LINT_LISTS)) \
+  $(addprefix elab-,$(LINT_LISTS))
 
 lint: lint-verilator lint-slang
+lint-verilator: $(addprefix lint-verilator-,$(LINT_LISTS))
+lint-slang: $(addprefix lint-slang-,$(LINT_LISTS))
 
-lint-verilator:
-	@for build in $(LINT_BUILDS); do \
-	  list=$${build%%:*}; top=$${build#*:}; \
-	  echo "lint verilator $$list"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $$top -f rtl/$$list.f \
-	    rtl/lint_waivers.vlt || exit 1; \
-	done
+$(addprefix lint-verilator-,$(LINT_LISTS)): lint-verilator-%:
+	@echo "lint verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module $(call LINT_TOP,$*) -f rtl/$*.f rtl/lint_waivers.vlt
 
-lint-slang:
-	@for build in $(LINT_BUILDS); do \
-	  list=$${build%%:*}; top=$${build#*:}; \
-	  echo "lint slang $$list"; \
-	  $(SLANG) -q -f rtl/$$list.f --top $$top -Wextra -Werror || exit 1; \
-	done
+$(addprefix lint-slang-,$(LINT_LISTS)): lint-slang-%:
+	@echo "lint slang $*"
+	@$(SLANG) -q -f rtl/$*.f --top $(call LINT_TOP,$*) -Wextra -Werror
 
 # Elaboration checks in Yosys
-elab:
-	@for build in $(LINT_BUILDS); do \
-	  list=$${build%%:*}; top=$${build#*:}; \
-	  echo "elab $$list"; \
-	  BAE_FILE_LIST=rtl/$$list.f BAE_TOP=$$top $(YOSYS) -q -c syn/elab.tcl || exit 1; \
-	done
+elab: $(addprefix elab-,$(LINT_LISTS))
+
+$(addprefix elab-,$(LINT_LISTS)): elab-%:
+	@echo "elab $*"
+	@BAE_FILE_LIST=rtl/$*.f BAE_TOP=$(call LINT_TOP,$*) $(YOSYS) -q -c syn/elab.tcl
 
 # Tests: unit tests, top-level cases and coverage (make test, unit, unit-<name>,
 # test-top, test-long, coverage)
