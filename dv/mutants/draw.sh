@@ -39,12 +39,22 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null
 }
 
-# Lines of a file as N:text, without those that only assertions compile
+# Lines of a file as N:text, without those that only assertions compile: the
+# BAE_ASSERTIONS_ON blocks and every line of an assertion macro's call
 logic_lines() {
   awk '/^[[:space:]]*`ifdef BAE_ASSERTIONS_ON/ { skip = 1; depth = 0 }
     skip && /^[[:space:]]*`if(n?def)? / { depth++ }
     skip && /^[[:space:]]*`endif/ { if (--depth == 0) { skip = 0; next } }
-    !skip { print FNR ":" $0 }' "$1"
+    skip { next }
+    !call && /`BAE_ASSERT/ { call = 1; open = 0; opened = 0 }
+    call {
+      line = $0
+      count = gsub(/\(/, "", line); open += count; if (count) opened = 1
+      open -= gsub(/\)/, "", line)
+      if (opened && open <= 0) call = 0
+      next
+    }
+    { print FNR ":" $0 }' "$1"
 }
 
 candidates() {
