@@ -87,9 +87,11 @@ test-top-small-%:
 	@$(MAKE) --no-print-directory test-top-small TOP_CASES=$*
 	@test "$$(cat build/tests/small/$*/result 2>/dev/null)" = pass
 
-# One small-build classifier case as a test of its own, for rows that name it
+# One small-build classifier case as a test of its own, for rows that name it,
+# from the cases of the classifier testbench or of its upset bench
 test-classifier-small-%:
-	@test -f dv/tests/cases/classifier/$*.py || { echo "no classifier case $*"; exit 1; }
+	@test -f dv/tests/cases/classifier/$*.py || test -f dv/tests/cases/classifier/upset/$*.py \
+	  || { echo "no classifier case $*"; exit 1; }
 	@rm -f build/classifier/tests/small/$*/result
 	@$(MAKE) --no-print-directory build/classifier/tests/small/$*/result
 	@test "$$(cat build/classifier/tests/small/$*/result 2>/dev/null)" = pass
