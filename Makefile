@@ -12,28 +12,34 @@ YOSYS ?= yosys
 
 all: lint elab test
 
-# Lint: Verilator -Wall and slang on each build
+# Lint: Verilator -Wall and slang on each build of each block, as
+# <file list>:<top>. Each build is a target of its own, so make -j runs them
+# side by side.
+LINT_BUILDS := $(foreach b,$(BUILDS),bae_$(b):bae_top bae_classifier_$(b):bae_classifier)
+LINT_LISTS := $(foreach build,$(LINT_BUILDS),$(firstword $(subst :, ,$(build))))
+LINT_TOP = $(lastword $(subst :, ,$(filter $(1):%,$(LINT_BUILDS))))
+
+.PHONY: $(addprefix lint-verilator-,$(LINT_LISTS)) $(addprefix lint-slang-,$(LINT_LISTS)) \
+  $(addprefix elab-,$(LINT_LISTS))
+
 lint: lint-verilator lint-slang
+lint-verilator: $(addprefix lint-verilator-,$(LINT_LISTS))
+lint-slang: $(addprefix lint-slang-,$(LINT_LISTS))
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall --top-module bae_top -f rtl/bae_$$b.f \
-	    rtl/lint_waivers.vlt || exit 1; \
-	done
+$(addprefix lint-verilator-,$(LINT_LISTS)): lint-verilator-%:
+	@echo "lint verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module $(call LINT_TOP,$*) -f rtl/$*.f rtl/lint_waivers.vlt
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint slang $$b"; \
-	  $(SLANG) -q -f rtl/bae_$$b.f --top bae_top -Wextra -Werror || exit 1; \
-	done
+$(addprefix lint-slang-,$(LINT_LISTS)): lint-slang-%:
+	@echo "lint slang $*"
+	@$(SLANG) -q -f rtl/$*.f --top $(call LINT_TOP,$*) -Wextra -Werror
 
 # Elaboration checks in Yosys
-elab:
-	@for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  BAE_BUILD=$$b $(YOSYS) -q -c syn/elab.tcl || exit 1; \
-	done
+elab: $(addprefix elab-,$(LINT_LISTS))
+
+$(addprefix elab-,$(LINT_LISTS)): elab-%:
+	@echo "elab $*"
+	@BAE_FILE_LIST=rtl/$*.f BAE_TOP=$(call LINT_TOP,$*) $(YOSYS) -q -c syn/elab.tcl
 
 # Tests: unit tests, top-level cases and coverage (make test, unit, unit-<name>,
 # test-top, test-long, coverage)
