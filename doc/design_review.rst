@@ -10,7 +10,9 @@ later change, the stage control registers described in the Stage control documen
 who had no part in it checked against the specification before it was built. The rows marked U come
 from the same kind of review of the held registers clocked on change, described in the Power
 document. The rows marked D come from the review of the dense schedule described in the Dense
-schedule document, made on that page and the specification before the change was built. A row
+schedule document, made on that page and the specification before the change was built. The
+rows marked K come from the review of the trigger classifier's plan, by a reviewer who had the
+requirements and both plans and no part in them, before its RTL was written. A row
 whose covering test does not pass yet is also listed under known issues in the README.
 
 .. list-table::
@@ -234,3 +236,39 @@ whose covering test does not pass yet is also listed under known issues in the R
        copies with the MAC pipeline.
      - Unit test ``unit-mac`` (bits of both copies flipped while they are read, at most one frame
        differing)
+   * - K1
+     - A reset alone clears both tree banks, so bias, leaves and threshold are 0 and every good
+       frame scores 0 against a threshold of 0 and triggers until a loaded bank is in use.
+     - major
+     - ``CONTROL.TRIGGER_ENABLE`` resets to 0. Decisions still leave with their score, and their
+       trigger stays low until software sets the enable.
+     - Classifier cases ``trigger_disabled`` and ``reset_mid_traffic``
+   * - K2
+     - With a swap request of its own, the classifier scored the latents of new encoder weights
+       with the old trees for hundreds of frames after an autoencoder swap, with a good CRC and no
+       flag.
+     - major
+     - Each frame is scored with the bank named by its own header's bank bit, the classifier has
+       no swap, and the decision reports the bank.
+     - Classifier integration case ``autoencoder_swap``
+   * - K3
+     - Comparators shared over the frame slot cannot meet a latency of at most 8 cycles, because
+       every node may test the last latent, which arrives with word 7.
+     - major
+     - Every node of every tree is evaluated in parallel with static feature selects, in the stages
+       of the classifier specification's Timing section.
+     - Proofs ``classifier_latency.small_prove`` and ``classifier_latency.large_prove``, and the
+       latency of every decision in ``make test-classifier``
+   * - K4
+     - A 16-bit saturating frame counter saturates after 8.2 ms of traffic.
+     - minor
+     - ``FRAMES`` and ``TRIGGERS`` count in 32 bits and wrap, with a snapshot of all upper bytes on
+       the read of the lowest. The error counters stay 16-bit and saturate.
+     - Classifier cases ``counter_wrap`` and ``counters_saturate``
+   * - K5
+     - Index items are bytes but only 4 bits are stored, so an index past the last feature could
+       not read zero as the plan stated it.
+     - minor
+     - An index item keeps its low 4 bits, readback returns what is stored, and indices 8 to 15
+       select the value 0 in the small build.
+     - Classifier cases ``index_past_features`` and ``i2c_bank_load``
