@@ -12,13 +12,11 @@ POWER_TARGET_small := 8
 POWER_START := 400
 POWER_CYCLES := 8000
 
-# Where the activity comes from: icarus runs the netlist on the PDK's cell
-# models and dumps every pin, verilator runs the flattened netlist and
-# writes SAIF, rtl runs the RTL and annotates registers, clock gates, named
-# nets and ports only. The large build's Icarus run takes about two hours,
-# but the rtl source overestimates the data power, so both builds take icarus.
-POWER_SOURCE_small ?= icarus
-POWER_SOURCE_large ?= icarus
+# Netlists measured: place is the one placement starts from and decides the
+# target, synth the netlist as synthesized, for comparison
+POWER_NETLISTS := place synth
+POWER_LABEL_place := placement start
+POWER_LABEL_synth := as synthesized
 
 .PHONY: power $(addprefix power-,$(POWER_BUILDS))
 
@@ -28,71 +26,56 @@ power:
 	for build in $(POWER_BUILDS); do $(MAKE) --no-print-directory power-$$build || failed=1; done; \
 	test $$failed -eq 0
 
-$(foreach build,$(POWER_BUILDS),$(eval power-$(build): build/power-$(build)/power_$(POWER_SOURCE_$(build)).txt))
-
-# Unit of every cell
-build/netlist-%/units.txt: build/netlist-%/netlist.v dv/netlist/bae_netlist.py
-	$(PYTHON) dv/netlist/bae_netlist.py $< --build $* --file-list rtl/bae_$*.f --verilator $(VERILATOR) --units $@
+# The report of a build holds both netlists
+define POWER_BUILD_RULE
+power-$(1): $(foreach netlist,$(POWER_NETLISTS),build/power-$(1)/$(netlist)/power.txt)
+	@cat $$^ > build/power-$(1)/power.txt
+	@grep -h "^power " $$^
+	@grep -q "^power $(1), placement start: .* under the target" build/power-$(1)/place/power.txt
+endef
+$(foreach build,$(POWER_BUILDS),$(eval $(call POWER_BUILD_RULE,$(build))))
 
 build/power-%/scenario.txt: dv/tests/cases/$(POWER_CASE).py dv/model/scenario.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/model/scenario.py $< $* $@
 
-# Icarus: the run is checked against the model as well
-build/power-%/activity.vcd: build/netlist-%/x/bae_netlist_tb.vvp build/power-%/scenario.txt
-	$(VVP) -n $< +scenario=$(@D)/scenario.txt +trace=$(@D)/trace.txt +vcd=$@.part \
-	  +vcd_start=$(POWER_START) +vcd_cycles=$(POWER_CYCLES) > $(@D)/sim.log 2>&1 \
-	  || { tail -n 20 $(@D)/sim.log; exit 1; }
-	$(PYTHON) dv/model/bae_model.py $(@D)/scenario.txt $(@D)/trace.txt > $(@D)/model.log 2>&1 \
-	  || { tail -n 20 $(@D)/model.log; exit 1; }
-	mv $@.part $@
+# Both netlists are flattened by OpenROAD, as layout reads them
+define POWER_NETLIST_RULES
+build/power-%/$(1)/netlist.v: build/netlist-%/netlist.v syn/place_start.tcl
+	@mkdir -p $$(@D)
+	@test -d "$$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	BAE_STEPS=$(1) BAE_PLATFORM_DIR=$$(FLOW_HOME)/platforms/ihp-sg13g2 BAE_NETLIST=$$< BAE_WRITE=$$@.part \
+	  openroad -no_splash -exit syn/place_start.tcl > $$(@D)/netlist.log 2>&1 || { tail -n 20 $$(@D)/netlist.log; exit 1; }
+	@grep "^place start:" $$(@D)/netlist.log
+	mv $$@.part $$@
 
-# Verilator, on the netlist bench of make netlist-upset
-build/power-%/netlist.saif: build/netlist-%/tb/bae_tb build/power-%/scenario.txt
-	$< +scenario=$(@D)/scenario.txt +trace=$(@D)/netlist_trace.txt +activity=$@.part \
-	  +activity_start=$(POWER_START) +activity_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
-	  > $(@D)/netlist_sim.log 2>&1 || { tail -n 20 $(@D)/netlist_sim.log; exit 1; }
-	grep -q "^power window" $(@D)/netlist_sim.log || { echo "the run ended before the activity window"; exit 1; }
-	mv $@.part $@
+build/power-%/$(1)/bae_netlist_access.svh: build/power-%/$(1)/netlist.v build/netlist-%/netlist.v \
+    dv/netlist/bae_netlist.py dv/tb/bae_upset_targets.py rtl/bae_%.f $(wildcard rtl/*.sv)
+	$$(PYTHON) dv/netlist/bae_netlist.py build/netlist-$$*/netlist.v --build $$* --file-list rtl/bae_$$*.f \
+	  --verilator $$(VERILATOR) --flattened $$< --icarus $$@ --units $$(@D)/units.txt
 
-build/power-%/netlist_pins.txt: build/power-%/netlist.saif build/netlist-%/netlist.v dv/power/saif_activity.py
-	$(PYTHON) dv/power/saif_activity.py $< $@ --netlist build/netlist-$*/netlist.v \
-	  --cycles $(POWER_CYCLES) --period $(POWER_PERIOD)
+build/power-%/$(1)/bae_netlist_tb.vvp: build/power-%/$(1)/netlist.v build/power-%/$(1)/bae_netlist_access.svh \
+    dv/netlist/bae_netlist_tb.sv
+	$$(call netlist_icarus,$$@,$$(@D),$$<)
 
-# RTL, on the bench of make test-top
-build/power-%/rtl/bae_tb: rtl/bae_%.f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/power/bae_power_window.sv
-	@mkdir -p $(@D)
-	$(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$*.f $(@D)/bae_upset_targets.svh
-	$(VERILATOR) $(NETLIST_TB_FLAGS) --trace-saif --trace-underscore -f rtl/bae_$*.f \
-	  +incdir+$(@D) $(TB_SOURCES) dv/power/bae_power_window.sv -Mdir $(@D) -o bae_tb > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; exit 1; }
+# The run is checked against the model as well
+build/power-%/$(1)/activity.vcd: build/power-%/$(1)/bae_netlist_tb.vvp build/power-%/scenario.txt
+	$$(VVP) -n $$< +scenario=build/power-$$*/scenario.txt +trace=$$(@D)/trace.txt +vcd=$$@.part \
+	  +vcd_start=$$(POWER_START) +vcd_cycles=$$(POWER_CYCLES) > $$(@D)/sim.log 2>&1 \
+	  || { tail -n 20 $$(@D)/sim.log; exit 1; }
+	$$(PYTHON) dv/model/bae_model.py build/power-$$*/scenario.txt $$(@D)/trace.txt > $$(@D)/model.log 2>&1 \
+	  || { tail -n 20 $$(@D)/model.log; exit 1; }
+	@tail -n 1 $$(@D)/model.log
+	mv $$@.part $$@
 
-build/power-%/rtl.saif: build/power-%/rtl/bae_tb build/power-%/scenario.txt
-	$< +scenario=$(@D)/scenario.txt +trace=$(@D)/rtl_trace.txt +activity=$@.part \
-	  +activity_start=$(POWER_START) +activity_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
-	  > $(@D)/rtl_sim.log 2>&1 || { tail -n 20 $(@D)/rtl_sim.log; exit 1; }
-	grep -q "^power window" $(@D)/rtl_sim.log || { echo "the run ended before the activity window"; exit 1; }
-	mv $@.part $@
+build/power-%/$(1)/power.txt: build/power-%/$(1)/activity.vcd build/power-%/$(1)/bae_netlist_access.svh syn/power.tcl
+	set -o pipefail; BAE_BUILD=$$* BAE_NETLIST_LABEL="$(POWER_LABEL_$(1))" BAE_LIBERTY=$$(POWER_LIBERTY) \
+	  BAE_NETLIST=$$(@D)/netlist.v BAE_UNITS=$$(@D)/units.txt BAE_POWER_TARGET_MW=$$(POWER_TARGET_$$*) \
+	  BAE_ACTIVITY=$$< BAE_VCD_SCOPE=bae_netlist_tb/dut sta -no_splash -exit syn/power.tcl 2>&1 | tee $$@.part
+	mv $$@.part $$@
+endef
+$(foreach netlist,$(POWER_NETLISTS),$(eval $(call POWER_NETLIST_RULES,$(netlist))))
 
-build/power-%/rtl_signals.txt: build/power-%/rtl.saif dv/power/saif_activity.py
-	$(PYTHON) dv/power/saif_activity.py $< $@ --cycles $(POWER_CYCLES) --period $(POWER_PERIOD)
-
-# OpenSTA
-POWER_STA = BAE_BUILD=$* BAE_LIBERTY=$(POWER_LIBERTY) BAE_NETLIST=build/netlist-$*/netlist.v \
-  BAE_UNITS=build/netlist-$*/units.txt BAE_POWER_TARGET_MW=$(POWER_TARGET_$*)
-
-build/power-%/power_icarus.txt: build/power-%/activity.vcd build/netlist-%/units.txt syn/power.tcl FORCE
-	set -o pipefail; $(POWER_STA) BAE_ACTIVITY_KIND=vcd BAE_ACTIVITY=$< BAE_VCD_SCOPE=bae_netlist_tb/dut \
-	  sta -no_splash -exit syn/power.tcl 2>&1 | tee $@
-
-build/power-%/power_verilator.txt: build/power-%/netlist_pins.txt build/netlist-%/units.txt syn/power.tcl FORCE
-	set -o pipefail; $(POWER_STA) BAE_ACTIVITY_KIND=pins BAE_ACTIVITY=$< \
-	  sta -no_splash -exit syn/power.tcl 2>&1 | tee $@
-
-build/power-%/power_rtl.txt: build/power-%/rtl_signals.txt build/netlist-%/units.txt syn/power.tcl FORCE
-	set -o pipefail; $(POWER_STA) BAE_ACTIVITY_KIND=rtl BAE_ACTIVITY=$< \
-	  sta -no_splash -exit syn/power.tcl 2>&1 | tee $@
-
-.PRECIOUS: build/power-%/activity.vcd build/power-%/netlist.saif build/power-%/rtl.saif \
-  build/power-%/rtl/bae_tb build/power-%/scenario.txt build/netlist-%/units.txt \
-  build/power-%/netlist_pins.txt build/power-%/rtl_signals.txt
+.PRECIOUS: build/power-%/scenario.txt $(foreach netlist,$(POWER_NETLISTS),build/power-%/$(netlist)/netlist.v \
+  build/power-%/$(netlist)/bae_netlist_access.svh build/power-%/$(netlist)/bae_netlist_tb.vvp \
+  build/power-%/$(netlist)/activity.vcd)

@@ -1,28 +1,12 @@
 # Power of a synthesized netlist at the typical corner, with switching activity from simulation (OpenSTA)
 set build $::env(BAE_BUILD)
-set kind $::env(BAE_ACTIVITY_KIND)
+set label $::env(BAE_NETLIST_LABEL)
 set activity_file $::env(BAE_ACTIVITY)
 set target_mw $::env(BAE_POWER_TARGET_MW)
 
 proc fail {message} {
-  puts "power $::build: FAIL, $message"
+  puts "power $::build, $::label: FAIL, $message"
   exit 1
-}
-
-# Table of name, toggle density (per second) and duty
-proc read_table {path} {
-  set table [dict create]
-  set file [open $path]
-  while {[gets $file line] >= 0} {
-    if {[llength $line] == 3} {
-      dict set table [lindex $line 0] [lrange $line 1 2]
-    }
-  }
-  close $file
-  if {[dict size $table] == 0} {
-    fail "no activity in $path"
-  }
-  return $table
 }
 
 read_liberty $::env(BAE_LIBERTY)
@@ -30,111 +14,13 @@ read_verilog $::env(BAE_NETLIST)
 link_design bae_top
 read_sdc [file join [file dirname [info script]] constraint.sdc]
 
+# Activity of every cell output and port. OpenSTA gives each load pin the
+# activity of its driver.
 if {![file readable $activity_file]} {
   fail "cannot read $activity_file"
 }
-
-# Activity
-# A netlist run gives every pin its own activity. An RTL run gives only
-# register outputs, clock gate outputs, named nets and input ports, and
-# OpenSTA propagates the rest through the logic.
-if {$kind == "vcd"} {
-  if {[catch {read_vcd -scope $::env(BAE_VCD_SCOPE) $activity_file} message]} {
-    fail "read_vcd: $message"
-  }
-} elseif {$kind == "pins"} {
-  set activity [read_table $activity_file]
-  set annotated_pins 0
-  foreach pin [get_pins -hierarchical *] {
-    set name [get_full_name $pin]
-    if {![get_property $pin is_hierarchical] && [dict exists $activity $name]} {
-      lassign [dict get $activity $name] density duty
-      sta::set_power_pin_activity $pin $density $duty
-      incr annotated_pins
-    }
-  }
-  foreach port [all_inputs -no_clocks] {
-    set name [get_full_name $port]
-    if {[dict exists $activity $name]} {
-      lassign [dict get $activity $name] density duty
-      sta::set_power_input_port_activity $port $density $duty
-      incr annotated_pins
-    }
-  }
-  puts "pin activity: $annotated_pins pins and ports annotated"
-} elseif {$kind == "rtl"} {
-  set activity [read_table $activity_file]
-
-  # Register outputs, named after the RTL signal they hold. A flop that
-  # resets to one holds its bit inverted.
-  set matched 0
-  set unmatched {}
-  foreach cell [all_registers -cells] {
-    set name [string map {/ .} [get_full_name $cell]]
-    regsub {\$.*$} $name {} key
-    if {![dict exists $activity $key]} {
-      lappend unmatched $key
-      continue
-    }
-    lassign [dict get $activity $key] density duty
-    if {[string match {*_DFF_?N1_*} $name] || [string match {*_DFF_?P1_*} $name]} {
-      set duty [expr {1.0 - $duty}]
-    }
-    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
-      sta::set_power_pin_activity $pin $density $duty
-    }
-    incr matched
-  }
-
-  # Clock gate outputs, from the gclk_o of their wrapper
-  set gates 0
-  foreach cell [get_cells -hierarchical -filter "ref_name =~ sg13g2_*lgcp*"] {
-    regsub {\.u_cell$} [string map {/ .} [get_full_name $cell]] {.gclk_o} key
-    if {![dict exists $activity $key]} {
-      fail "no activity for clock gate [get_full_name $cell] ($key)"
-    }
-    lassign [dict get $activity $key] density duty
-    sta::set_power_pin_activity [get_pins -of_objects $cell -filter "direction == output"] $density $duty
-    incr gates
-  }
-
-  # Nets that keep the name of an RTL signal, at their drivers
-  set nets 0
-  foreach net [get_nets -hierarchical *] {
-    set key [string map {/ .} [get_full_name $net]]
-    if {![dict exists $activity $key]} {
-      continue
-    }
-    lassign [dict get $activity $key] density duty
-    foreach pin [get_pins -of_objects $net -filter "direction == output"] {
-      if {![get_property $pin is_hierarchical] && ![sta::is_clock $pin]} {
-        sta::set_power_pin_activity $pin $density $duty
-        incr nets
-      }
-    }
-  }
-
-  # Input ports other than the clock
-  set ports 0
-  foreach port [all_inputs -no_clocks] {
-    set key [get_full_name $port]
-    if {[dict exists $activity $key]} {
-      lassign [dict get $activity $key] density duty
-      sta::set_power_input_port_activity $port $density $duty
-      incr ports
-    }
-  }
-  set registers [llength [all_registers -cells]]
-  puts [format "rtl activity: %d of %d registers, %d clock gates, %d named nets and %d input ports annotated" \
-          $matched $registers $gates $nets $ports]
-  if {$matched == 0} {
-    fail "no register matched the RTL activity"
-  }
-  foreach key [lrange [lsort $unmatched] 0 9] {
-    puts "rtl activity: no RTL signal for register $key"
-  }
-} else {
-  fail "unknown activity kind $kind"
+if {[catch {read_vcd -scope $::env(BAE_VCD_SCOPE) $activity_file} message]} {
+  fail "read_vcd: $message"
 }
 
 # Share of nets annotated, counted at their drivers
@@ -179,8 +65,7 @@ while {[gets $file line] >= 0} {
 }
 close $file
 
-# Cell classes: flops of the triplicated copies, other flops, clock gates,
-# buffers and the remaining logic
+# Cell classes
 proc cell_class {name ref} {
   if {[string match "*df*" $ref]} {
     if {[string match "*g_copy*/*" $name]} {
@@ -189,8 +74,10 @@ proc cell_class {name ref} {
     return "other flops"
   } elseif {[string match "*lgcp*" $ref]} {
     return "clock gates"
-  } elseif {[string match "sg13g2_buf_*" $ref]} {
-    return "buffers"
+  } elseif {[string match "sg13g2_buf_*" $ref] || [string match "sg13g2_inv_*" $ref]} {
+    return "buffers/inverters"
+  } elseif {[string match "sg13g2_tie*" $ref]} {
+    return "tie cells"
   }
   return "logic"
 }
@@ -283,6 +170,8 @@ proc group_table {kind title full clock_only} {
   return $sum(total)
 }
 
+puts ""
+puts "Netlist: $label, ideal clock (no clock tree)"
 set title "Power per unit (mW). Clock is the dynamic power left with every data pin still, data the rest."
 set total [group_table unit $title $full $clock_only]
 group_table class "Power per cell class (mW)" $full $clock_only
@@ -290,11 +179,10 @@ if {$missing != 0} {
   puts "units: $missing cells without a unit"
 }
 
-# Target of the requirements
+# Target of the requirements, checked by syn/power.mk on the placement start
 set total_mw [expr {$total * 1e3}]
 if {$total_mw < $target_mw} {
-  puts [format "power %s: %.3f mW, under the target of %s mW" $build $total_mw $target_mw]
+  puts [format "power %s, %s: %.3f mW, under the target of %s mW" $build $label $total_mw $target_mw]
 } else {
-  puts [format "power %s: %.3f mW, MISSES the target of %s mW" $build $total_mw $target_mw]
-  exit 1
+  puts [format "power %s, %s: %.3f mW, MISSES the target of %s mW" $build $label $total_mw $target_mw]
 }

@@ -41,7 +41,7 @@ class NetlistError(Exception):
 IDENTIFIER = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
 MODULE_LINE = re.compile(rf"^module ({IDENTIFIER})\s*\(")
 DECLARATION = re.compile(rf"^\s*(input|output|inout|wire|reg)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?({IDENTIFIER})\s*;")
-CELL_START = re.compile(rf"^\s*({IDENTIFIER})\s+({IDENTIFIER})\s*\($")
+CELL_START = re.compile(rf"^\s*({IDENTIFIER})\s+({IDENTIFIER})\s*\((.*)$")
 PIN = re.compile(rf"^\s*\.({IDENTIFIER})\((.*)\),?$")
 TOKEN = re.compile(rf"({IDENTIFIER})\s*(?:\[(\d+)(?::(\d+))?\])?|(\d+)'([bhd])([0-9a-fA-FxXzZ]+)|[{{}},]")
 
@@ -51,12 +51,28 @@ def plain(name):
 
 
 class Cell:
-    __slots__ = ("kind", "name", "pins")
+    __slots__ = ("kind", "name", "pins", "closed")
 
     def __init__(self, kind, name):
         self.kind = kind
         self.name = name
         self.pins = {}
+        self.closed = False
+
+
+def add_pins(cell, text):
+    """One line of a cell's connections. Yosys closes the cell on a line of its own, OpenROAD after the last pin."""
+    text = text.strip()
+    if text == ");":
+        cell.closed = True
+        return True
+    if text.endswith(");"):
+        text = text[:-2].rstrip()
+        cell.closed = True
+    match = PIN.match(text)
+    if match:
+        cell.pins[plain(match.group(1))] = match.group(2)
+    return match is not None
 
 
 class Module:
@@ -94,6 +110,7 @@ def read_netlist(path):
     modules = {}
     module = None
     cell = None
+    header = False
     try:
         file = open(path, encoding="utf-8")
     except OSError as error:
@@ -104,16 +121,17 @@ def read_netlist(path):
                 match = MODULE_LINE.match(line)
                 if match:
                     module = Module(plain(match.group(1)))
+                    header = not line.rstrip().endswith(");")
+                continue
+            if header:
+                header = not line.rstrip().endswith(");")
                 continue
             if cell is not None:
-                match = PIN.match(line)
-                if match:
-                    cell.pins[plain(match.group(1))] = match.group(2)
-                elif line.strip() == ");":
+                if not add_pins(cell, line):
+                    raise NetlistError(f"{path}: cannot read line {line.rstrip()!r}")
+                if cell.closed:
                     module.cells.append(cell)
                     cell = None
-                else:
-                    raise NetlistError(f"{path}: cannot read line {line.rstrip()!r}")
                 continue
             stripped = line.strip()
             if not stripped or stripped.startswith("(*"):
@@ -133,6 +151,11 @@ def read_netlist(path):
             match = CELL_START.match(line)
             if match:
                 cell = Cell(plain(match.group(1)), plain(match.group(2)))
+                if match.group(3).strip() and not add_pins(cell, match.group(3)):
+                    raise NetlistError(f"{path}: cannot read line {line.rstrip()!r}")
+                if cell.closed:
+                    module.cells.append(cell)
+                    cell = None
                 continue
             raise NetlistError(f"{path}: cannot read line {line.rstrip()!r}")
     if module is not None:
@@ -168,6 +191,10 @@ def icarus_name(path):
 
 def flat_name(path):
     return f"dut.\\{dotted(path)} "
+
+
+def flattened_name(path):
+    return f"dut.\\{sta_name(path)} "
 
 
 # Copies in the netlist
@@ -476,11 +503,35 @@ def check_flat(groups, flat_path):
         raise NetlistError(f"{flat_path}: {len(missing)} flop states not found, first {missing[0]}")
 
 
-# Icarus: weight preload on the PDK's cell models
+def check_flattened(groups, flattened):
+    """Every copy flop must keep its cell in the netlist that OpenROAD flattened."""
+    kinds = {cell.name: cell.kind for cell in flattened[TOP].cells}
+    missing = [sta_name(copy.path + (name,)) for group in groups.values() for copy in group.copies.values()
+               for name, _ in copy.flops.values() if not FLOP_CELL.match(kinds.get(sta_name(copy.path + (name,)), ""))]
+    if missing:
+        raise NetlistError(f"{len(missing)} copy flops missing from the flattened netlist, first {missing[0]}")
 
-def icarus_access(groups, ports, build, source):
+
+# Icarus: weight preload on the PDK's cell models, and the nets make power reads
+
+def dump_lines(modules, flattened):
+    """Every port of the top and every output pin of a cell. OpenSTA gives each load pin its driver's activity."""
+    if not flattened:
+        return ["    $dumpvars(0, dut);"]
+    top = modules[TOP]
+    lines = [f"    $dumpvars(0, dut.{name});" for name in top.directions]
+    for cell in top.cells:
+        if cell.kind in modules:
+            raise NetlistError(f"{cell.name}: a hierarchy in the flattened netlist")
+        lines += [f"    $dumpvars(0, {flattened_name((cell.name,))}.{pin});" for pin, text in cell.pins.items()
+                  if pin in OUTPUT_PINS and text.strip()]
+    return lines
+
+
+def icarus_access(groups, ports, build, source, modules, flattened):
     segments = [group for group in groups.values() if group.kind == "segment"]
     held = COPIES * len(segments)
+    cell_name = flattened_name if flattened else icarus_name
     lines = [f"// Generated by dv/netlist/bae_netlist.py from {source}",
              "",
              f"localparam integer LANES = {ports['lane_word_i'] // 32};",
@@ -509,29 +560,30 @@ def icarus_access(groups, ports, build, source):
             for bit in sorted(copy.flops):
                 slot, position = divmod(bit, group.item_width)
                 name, inverted = copy.flops[bit]
-                state = f"{icarus_name(copy.path + (name,))}.{CELL_STATE_NET}"
+                state = f"{cell_name(copy.path + (name,))}.{CELL_STATE_NET}"
                 value = f"preload_value[{group.bank}][{group.first_item + slot}][{position}]"
                 forces.append(f"if ({value} ^ 1'b{int(inverted)}) force {state} = 1'b1; else force {state} = 1'b0;")
             flag = f"preload_held[{COPIES * index + number}]"
             forces.append(f"{flag} = 1'b1;")
-            first = icarus_name(copy.path + (copy.flops[min(copy.flops)][0],))
+            first = cell_name(copy.path + (copy.flops[min(copy.flops)][0],))
             releases += [f"always @(posedge {first}.CLK or negedge {first}.RESET_B)",
                          f"  if ({flag}) begin",
                          "    #0.001;"]
-            releases += [f"    release {icarus_name(copy.path + (name,))}.{CELL_STATE_NET};"
+            releases += [f"    release {cell_name(copy.path + (name,))}.{CELL_STATE_NET};"
                          for name, _ in copy.flops.values()]
             releases += [f"    {flag} = 1'b0;", "  end", ""]
     lines += ["task preload_all;", "  begin"]
     lines += [f"    {statement}" for statement in forces]
     lines += ["  end", "endtask", ""]
     lines += releases
+    lines += ["task dump_activity;", "  begin"] + dump_lines(modules, flattened) + ["  end", "endtask", ""]
     return "\n".join(lines)
 
 
 # Units for the power split
 
 def unit_of(name):
-    head = name.split(".", 1)[0]
+    head = re.split(r"[./]", name, maxsplit=1)[0]
     return head if head.startswith("u_") and head != name else None
 
 
@@ -610,9 +662,14 @@ def main(arguments=None):
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--flat", help="flattened netlist, checked for every flop state the include names")
     parser.add_argument("--targets", help="write the upset injector's include for the flattened netlist")
+    parser.add_argument("--standalone", action="store_true",
+                        help="declare the build's item type and segment size in --targets, for the Icarus upset bench, "
+                             "which cannot compile bae_pkg")
     parser.add_argument("--hierarchical", action="store_true",
                         help="name the flop states in --targets through the netlist's hierarchy, for a bench that "
                              "runs the netlist unflattened on the Liberty cell models")
+    parser.add_argument("--flattened", help="the same netlist flattened by OpenROAD (syn/place_start.tcl); --icarus "
+                        "and --units are then written for it, with the copies found in the synthesized netlist")
     parser.add_argument("--icarus", help="write the include of the Icarus bench")
     parser.add_argument("--units", help="write the unit of every cell, for make power")
     options = parser.parse_args(arguments)
@@ -639,18 +696,36 @@ def main(arguments=None):
             raise NetlistError(f"{len(failures)} copy errors" if failures else "no copies in the netlist")
 
         source = Path(options.netlist).name
+        flattened = None
+        if options.flattened:
+            flattened = read_netlist(options.flattened)
+            check_flattened(groups, flattened)
+            source = Path(options.flattened).name
         if options.targets:
             if options.flat:
                 check_flat(groups, options.flat)
             state_name = hierarchical_state if options.hierarchical else flat_state
-            Path(options.targets).write_text(verilator_targets(groups, source, state_name) + "\n")
+            text = verilator_targets(groups, source, state_name)
+            if options.standalone:
+                top = modules[TOP]
+                ports = {name: abs(top.ranges[name][0] - top.ranges[name][1]) + 1 if name in top.ranges else 1
+                         for name in top.directions}
+                item_width = max(group.item_width for group in groups.values() if group.kind == "segment")
+                header, rest = text.split("\n", 1)
+                text = "\n".join([header, "",
+                                  f"localparam int unsigned LANES = {ports['lane_word_i'] // 32};",
+                                  f"localparam int unsigned LINK_W = {ports['link_word_o']};",
+                                  f"localparam int unsigned ITEMS_PER_SEGMENT = {build.items_per_segment};",
+                                  f"typedef logic [{item_width - 1}:0] bae_item_t;", rest])
+            Path(options.targets).write_text(text + "\n")
         if options.icarus:
-            top = modules[TOP]
+            top = (flattened or modules)[TOP]
             ports = {name: abs(top.ranges[name][0] - top.ranges[name][1]) + 1 if name in top.ranges else 1
                      for name in top.directions}
-            Path(options.icarus).write_text(icarus_access(groups, ports, build, source) + "\n")
+            Path(options.icarus).write_text(icarus_access(groups, ports, build, source, flattened or modules,
+                                                          flattened is not None) + "\n")
         if options.units:
-            units = cell_units(modules)
+            units = cell_units(flattened or modules)
             with open(options.units, "w") as file:
                 for name, (unit, how) in sorted(units.items()):
                     file.write(f"{name} {unit} {how}\n")

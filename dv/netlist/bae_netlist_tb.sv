@@ -244,7 +244,7 @@ module bae_netlist_tb;
     // Activity window, from the edge that starts cycle vcd_start
     if (vcd_start >= 0 && next == vcd_start) begin
       $dumpfile(vcd_path);
-      $dumpvars(0, dut);
+      dump_activity;
     end
     if (vcd_start >= 0 && next == vcd_start + vcd_cycles) $dumpoff;
   end

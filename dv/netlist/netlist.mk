@@ -20,28 +20,33 @@ NETLIST_large ?= $(BUILD_DIR)/synth-large/results/ihp-sg13g2/bae_large/base/1_2_
 # Cells of the Verilator bench. flat has Yosys flatten the netlist with the
 # Liberty cells, which takes more than 10 GB for the large build. cells keeps
 # the netlist's hierarchy and reads the Liberty cells as modules. Its bench
-# has no SAIF trace and is compiled at -O0, because it only runs the upset
-# case and its C++ is large.
+# is compiled at -O0, because its C++ is large.
 NETLIST_CELL_MODEL_small ?= flat
 NETLIST_CELL_MODEL_large ?= cells
 netlist_cells = $(NETLIST_CELL_MODEL_$(1))
 netlist_bench_files = $(if $(filter cells,$(call netlist_cells,$(1))),build/netlist-$(1)/netlist_lines.v \
   build/netlist-$(1)/cells.v dv/netlist/sg13g2_lgcp_1.v,build/netlist-$(1)/flat.v)
 
-# The bench of make test-top, with the netlist's own backdoor and the
-# activity window of make power. The cover modules bind to RTL internals that
-# the netlist does not have, so they stay out.
+# The bench of make test-top, with the netlist's own backdoor. The cover
+# modules bind to RTL internals that the netlist does not have, so they stay
+# out.
 NETLIST_TB_SOURCES = $(filter-out dv/tb/bae_store_backdoor.sv dv/tb/bae_cover.sv dv/tb/bae_i2c_cover.sv,$(TB_SOURCES)) \
   dv/netlist/bae_store_backdoor.sv
 NETLIST_TB_FLAGS = $(filter-out $(SIM_COVERAGE_FLAGS),$(TB_FLAGS)) -j $(NETLIST_JOBS) -Wno-MULTIDRIVEN
-NETLIST_TB_FLAGS_flat = --trace-saif --trace-underscore dv/power/bae_power_window.sv
 NETLIST_TB_FLAGS_cells = -CFLAGS -O0
+
+# Simulator of the upset case. Verilator does not get through the large
+# netlist, so that build replays the ports and flips of the case's RTL run
+# (make test-top) on the netlist in Icarus, with the cells of the cells model.
+NETLIST_UPSET_SIMULATOR_small ?= verilator
+NETLIST_UPSET_SIMULATOR_large ?= icarus
+netlist_upset_result = build/netlist-$(1)/$(if $(filter icarus,$(NETLIST_UPSET_SIMULATOR_$(1))),icarus/)$(NETLIST_UPSET_CASE)/result
 
 .PHONY: netlist-test netlist-upset netlist-x
 
 netlist-test: netlist-upset netlist-x
 
-netlist-upset: $(foreach build,$(NETLIST_BUILDS),build/netlist-$(build)/$(NETLIST_UPSET_CASE)/result)
+netlist-upset: $(foreach build,$(NETLIST_BUILDS),$(call netlist_upset_result,$(build)))
 	@$(call netlist_summary,$^)
 
 netlist-x: $(foreach build,$(NETLIST_X_BUILDS),build/netlist-$(build)/$(NETLIST_X_CASE)/result)
@@ -94,7 +99,7 @@ build/netlist-%/bae_netlist_access.svh: build/netlist-%/netlist.v dv/netlist/bae
 
 # Verilator bench on the netlist
 build/netlist-%/tb/bae_tb: $$(call netlist_bench_files,$$*) build/netlist-%/bae_upset_targets.svh \
-    $(NETLIST_TB_SOURCES) dv/power/bae_power_window.sv rtl/bae_pkg.sv
+    $(NETLIST_TB_SOURCES) rtl/bae_pkg.sv
 	@mkdir -p $(@D)
 	@echo "verilate netlist $* ($(call netlist_cells,$*))"
 	@$(VERILATOR) $(NETLIST_TB_FLAGS) $(NETLIST_TB_FLAGS_$(call netlist_cells,$*)) \
@@ -120,13 +125,45 @@ build/netlist-%/$(NETLIST_UPSET_CASE)/result: build/netlist-%/tb/bae_tb dv/tests
 	@grep -h "^upset injector\|^link monitor" $(@D)/sim.log || true
 	@tail -n 3 $(@D)/model.log || true
 
-# Icarus bench on the PDK's cell models, every flop starting at X
-build/netlist-%/x/bae_netlist_tb.vvp: build/netlist-%/netlist.v build/netlist-%/bae_netlist_access.svh dv/netlist/bae_netlist_tb.sv
+# Icarus replay of the case's RTL run, which must pass first
+build/netlist-%/icarus/bae_upset_targets.svh: build/netlist-%/netlist.v dv/netlist/bae_netlist.py \
+    dv/tb/bae_upset_targets.py rtl/bae_%.f $(wildcard rtl/*.sv)
 	@mkdir -p $(@D)
-	@test -d "$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
-	$(IVERILOG) -g2012 -gno-specify -o $@ -s bae_netlist_tb -I build/netlist-$* dv/netlist/bae_netlist_tb.sv \
-	  $< $(NETLIST_CELLS)/sg13g2_udp.v $(NETLIST_CELLS)/sg13g2_stdcell.v > $(@D)/build.log 2>&1 \
-	  || { grep -v "sorry: ifnone" $(@D)/build.log | tail -n 40; exit 1; }
+	set -o pipefail; $(PYTHON) dv/netlist/bae_netlist.py $< --build $* --file-list rtl/bae_$*.f \
+	  --verilator $(VERILATOR) --hierarchical --standalone --targets $@ | tee $(@D)/copies.txt
+
+build/netlist-%/icarus/bae_netlist_upset_tb.vvp: build/netlist-%/netlist.v build/netlist-%/cells.v \
+    build/netlist-%/icarus/bae_upset_targets.svh dv/netlist/sg13g2_lgcp_1.v dv/netlist/bae_netlist_upset_tb.sv
+	$(IVERILOG) -g2012 -o $@ -s bae_netlist_upset_tb -I $(@D) dv/netlist/bae_netlist_upset_tb.sv $< \
+	  build/netlist-$*/cells.v dv/netlist/sg13g2_lgcp_1.v > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+build/netlist-%/icarus/$(NETLIST_UPSET_CASE)/result: build/netlist-%/icarus/bae_netlist_upset_tb.vvp \
+    build/tests/%/$(NETLIST_UPSET_CASE)/result FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/trace.txt
+	@rtl=build/tests/$*/$(NETLIST_UPSET_CASE); start=$$(date +%s); \
+	if [ "$$(cat $$rtl/result)" = pass ] \
+	  && $(VVP) -n $< +rtl_trace=$$rtl/trace.txt +scenario=$$rtl/scenario.txt +upsets=$$rtl/upsets.txt \
+	     +trace=$(@D)/trace.txt > $(@D)/sim.log 2>&1 \
+	  && $(PYTHON) dv/model/bae_model.py $$rtl/scenario.txt $(@D)/trace.txt --upsets $$rtl/upsets.txt \
+	     > $(@D)/model.log 2>&1; \
+	then echo pass > $@; echo "pass  netlist $* $(NETLIST_UPSET_CASE), Icarus ($$(($$(date +%s) - start)) s)"; \
+	else echo fail > $@; echo "FAIL  netlist $* $(NETLIST_UPSET_CASE), Icarus  (logs in $(@D))"; fi
+	@grep -h "^upset replay\|^bae_netlist_upset_tb" $(@D)/sim.log || true
+	@tail -n 3 $(@D)/model.log || true
+
+# Icarus bench on the PDK's cell models, every flop starting at X (output,
+# folder of bae_netlist_access.svh, netlist), also used by make power
+define netlist_icarus
+@mkdir -p $(dir $(1))
+@test -d "$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
+$(IVERILOG) -g2012 -gno-specify -o $(1) -s bae_netlist_tb -I $(2) dv/netlist/bae_netlist_tb.sv \
+  $(3) $(NETLIST_CELLS)/sg13g2_udp.v $(NETLIST_CELLS)/sg13g2_stdcell.v > $(dir $(1))build.log 2>&1 \
+  || { grep -v "sorry: ifnone" $(dir $(1))build.log | tail -n 40; exit 1; }
+endef
+
+build/netlist-%/x/bae_netlist_tb.vvp: build/netlist-%/netlist.v build/netlist-%/bae_netlist_access.svh dv/netlist/bae_netlist_tb.sv
+	$(call netlist_icarus,$@,build/netlist-$*,$<)
 
 build/netlist-%/$(NETLIST_X_CASE)/result: build/netlist-%/x/bae_netlist_tb.vvp dv/tests/cases/$(NETLIST_X_CASE).py FORCE
 	@mkdir -p $(@D)
@@ -147,4 +184,5 @@ FORCE:
 
 .PRECIOUS: build/netlist-%/netlist.v build/netlist-%/flat.v build/netlist-%/netlist_lines.v build/netlist-%/cells.v \
   build/netlist-%/bae_upset_targets.svh \
-  build/netlist-%/bae_netlist_access.svh build/netlist-%/tb/bae_tb build/netlist-%/x/bae_netlist_tb.vvp
+  build/netlist-%/bae_netlist_access.svh build/netlist-%/tb/bae_tb build/netlist-%/x/bae_netlist_tb.vvp \
+  build/netlist-%/icarus/bae_upset_targets.svh build/netlist-%/icarus/bae_netlist_upset_tb.vvp
