@@ -171,7 +171,7 @@ proc group_table {kind title full clock_only} {
 }
 
 puts ""
-puts "Netlist: $label, ideal clock (no clock tree)"
+puts "Netlist: $label, with an ideal clock, so without the clock tree of layout, and no extracted wires"
 set title "Power per unit (mW). Clock is the dynamic power left with every data pin still, data the rest."
 set total [group_table unit $title $full $clock_only]
 group_table class "Power per cell class (mW)" $full $clock_only

@@ -37,7 +37,7 @@ NETLIST_TB_FLAGS_cells = -CFLAGS -O0
 
 # Simulator of the upset case. Verilator does not get through the large
 # netlist, so that build replays the ports and flips of the case's RTL run
-# (make test-top) on the netlist in Icarus, with the cells of the cells model.
+# (make test-top) on the netlist in Icarus, on the PDK's cell models.
 NETLIST_UPSET_SIMULATOR_small ?= verilator
 NETLIST_UPSET_SIMULATOR_large ?= icarus
 netlist_upset_result = build/netlist-$(1)/$(if $(filter icarus,$(NETLIST_UPSET_SIMULATOR_$(1))),icarus/)$(NETLIST_UPSET_CASE)/result
@@ -130,12 +130,14 @@ build/netlist-%/icarus/bae_upset_targets.svh: build/netlist-%/netlist.v dv/netli
     dv/tb/bae_upset_targets.py rtl/bae_%.f $(wildcard rtl/*.sv)
 	@mkdir -p $(@D)
 	set -o pipefail; $(PYTHON) dv/netlist/bae_netlist.py $< --build $* --file-list rtl/bae_$*.f \
-	  --verilator $(VERILATOR) --hierarchical --standalone --targets $@ | tee $(@D)/copies.txt
+	  --verilator $(VERILATOR) --icarus-targets $@ | tee $(@D)/copies.txt
 
-build/netlist-%/icarus/bae_netlist_upset_tb.vvp: build/netlist-%/netlist.v build/netlist-%/cells.v \
-    build/netlist-%/icarus/bae_upset_targets.svh dv/netlist/sg13g2_lgcp_1.v dv/netlist/bae_netlist_upset_tb.sv
-	$(IVERILOG) -g2012 -o $@ -s bae_netlist_upset_tb -I $(@D) dv/netlist/bae_netlist_upset_tb.sv $< \
-	  build/netlist-$*/cells.v dv/netlist/sg13g2_lgcp_1.v > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+build/netlist-%/icarus/bae_netlist_upset_tb.vvp: build/netlist-%/netlist.v build/netlist-%/icarus/bae_upset_targets.svh \
+    dv/netlist/bae_netlist_upset_tb.sv
+	@test -d "$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
+	$(IVERILOG) -g2012 -gno-specify -o $@ -s bae_netlist_upset_tb -I $(@D) dv/netlist/bae_netlist_upset_tb.sv $< \
+	  $(NETLIST_CELLS)/sg13g2_udp.v $(NETLIST_CELLS)/sg13g2_stdcell.v > $(@D)/build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(@D)/build.log | tail -n 40; exit 1; }
 
 build/netlist-%/icarus/$(NETLIST_UPSET_CASE)/result: build/netlist-%/icarus/bae_netlist_upset_tb.vvp \
     build/tests/%/$(NETLIST_UPSET_CASE)/result FORCE
