@@ -121,15 +121,213 @@ time zero, as every testbench here does.
 Results
 =======
 
-The figures below come from ``make power POWER_BUILDS=small`` on the small build, with activity
-from the Icarus run of the synthesized netlist over 1,000 frame slots of shower traffic, which the
-model checked bit for bit. Each column is the same target on the RTL of that step: *Before* without
-any of the changes above, *Skip* with zero skip and select groups, and *Held* with the held
-registers clocked on change as well. Clock is the dynamic power that remains when every data net
-is held still, and data is the rest, both for the last step. The split of the first run into cell
-classes was summed from OpenSTA's power per instance with the same class rules.
+``make power`` measures each build on the netlist that placement starts from: the netlist of
+``make synth`` after the flow's buffer removal and ``repair_design``, in its pre-placement mode.
+The activity comes from an Icarus run of that netlist over 1,000 frame slots of shower traffic,
+which the model checks bit for bit, and OpenSTA reports the power at the typical corner. The
+netlist as synthesized, with the buffers of ABC, is measured the same way beside it. Both have an
+ideal clock, so they leave out the clock tree of layout, and neither has extracted wires. How the
+netlists are made and measured is described in the Top-level verification document, section
+Power.
 
-.. list-table:: Power per unit, small build (mW)
+The figures are of the release 1.0 RTL, before the power changes that follow it. Clock is the
+dynamic power that remains when every data pin is held still, and data is the rest.
+
+.. list-table:: Totals (mW)
+   :header-rows: 1
+   :widths: 12 22 16 10 10 10 10 10
+
+   * - Build
+     - Netlist
+     - Target
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Requirement
+   * - small
+     - placement start
+     - ``make power-small``
+     - 60,785
+     - 9.19
+     - 4.65
+     - 4.52
+     - 8
+   * - small
+     - as synthesized
+     - ``make power-small``
+     - 70,920
+     - 9.31
+     - 4.65
+     - 4.64
+     - 8
+
+Budget per unit, small build
+----------------------------
+
+Each cell is counted in the unit its hierarchical name starts with, and a buffer that
+``repair_design`` inserted in the unit of the nearest named cell it drives.
+
+.. list-table:: Power per unit at the placement start (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - MAC array
+     - 24,058
+     - 5.76
+     - 2.01
+     - 3.74
+     - 63%
+   * - Input capture
+     - 2,067
+     - 1.51
+     - 1.13
+     - 0.38
+     - 16%
+   * - Output framer
+     - 2,102
+     - 0.85
+     - 0.64
+     - 0.21
+     - 9%
+   * - Sequencer
+     - 506
+     - 0.46
+     - 0.41
+     - 0.05
+     - 5%
+   * - Weight store
+     - 28,253
+     - 0.30
+     - 0.25
+     - 0.04
+     - 3%
+   * - Fast-command decoder
+     - 451
+     - 0.25
+     - 0.14
+     - 0.10
+     - 3%
+   * - Reset synchronizers
+     - 32
+     - 0.05
+     - 0.05
+     - 0.00
+     - 1%
+   * - I2C target
+     - 3,316
+     - 0.02
+     - 0.02
+     - 0.00
+     - 0%
+   * - Total
+     - 60,785
+     - 9.19
+     - 4.65
+     - 4.52
+     - 100%
+
+Budget per cell class, small build
+----------------------------------
+
+.. list-table:: Power per cell class at the placement start (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Flops outside the copies
+     - 1,422
+     - 3.08
+     - 2.43
+     - 0.66
+     - 34%
+   * - Combinational logic
+     - 41,414
+     - 2.32
+     - 0.00
+     - 2.32
+     - 25%
+   * - Flops of the triplicated copies
+     - 7,260
+     - 2.07
+     - 1.84
+     - 0.23
+     - 23%
+   * - Buffers and inverters
+     - 9,435
+     - 1.31
+     - 0.00
+     - 1.31
+     - 14%
+   * - Clock gates
+     - 224
+     - 0.39
+     - 0.38
+     - 0.01
+     - 4%
+   * - Tie cells
+     - 1,030
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0%
+   * - Total
+     - 60,785
+     - 9.19
+     - 4.65
+     - 4.52
+     - 100%
+
+Where the power goes
+--------------------
+
+In the small build the buffer removal saves less than the 1.50 mW that ABC's buffers drew. The
+placement start has 16,861 buffers fewer and 6,111 new ones, and its buffers and inverters draw
+1.31 mW against 1.56 mW as synthesized, but the cells that drove ABC's buffers now drive their
+loads themselves. The total falls by 0.12 mW, to 9.19 mW, which still misses the 8 mW target.
+
+Half of the small build's power is clock power in flops and gates, 4.65 mW, and it is the same
+in both netlists. The flops outside the copies draw a third of the total (3.08 mW, 2.43 mW of it
+clock). They are the MAC array's pipeline, input capture and the framer's buffer and shift
+register, and they are clocked in every cycle. The copies of the sequencer, the stage controls
+and the lane state reload in every cycle as well and draw most of the 1.84 mW of copy flop clock
+power. The data power, 4.52 mW, is mostly the MAC array's (3.74 mW), in its multipliers and
+adder trees and the buffers that repair_design puts on their fanout. The weight store holds half
+of the cells but draws 0.30 mW, because its copies are clocked only when a segment is written or
+scrubbed.
+
+The large build's run of ``make power-large`` on the release 1.0 RTL was started and had not
+finished when these figures were written (Top-level verification, section Power). Its last
+measured figures are of the netlist as synthesized of the RTL before the power changes: 66.6 mW
+against the target of 25 mW. The MAC array drew 57.0 mW of it, 43.7 mW of that as data power,
+and ABC's 464,626 buffers drew 28.8 mW. In the small build, taking ABC's buffers out saved
+0.12 mW of the 1.50 mW they drew, because their drivers and the buffers of ``repair_design`` take
+over the load. The large build should therefore not be expected to lose its 28.8 mW of buffer
+power at the placement start, and the MAC array's data power is the part that a change of the
+design has to reduce.
+
+Steps of the power changes
+--------------------------
+
+The tables below come from ``make power POWER_BUILDS=small`` on the netlist as synthesized, as
+that target measured it before the placement start was added. Each column is the same target on
+the RTL of that step: *Before* without any of the changes above, *Skip* with zero skip and select
+groups, and *Held* with the held registers clocked on change as well. Clock and data are split as
+above, for the last step. The split of the first run into cell classes was summed from OpenSTA's
+power per instance with the same class rules.
+
+.. list-table:: Power per unit, small build, as synthesized (mW)
    :header-rows: 1
    :widths: 28 15 15 15 14 13
 
@@ -194,7 +392,7 @@ classes was summed from OpenSTA's power per instance with the same class rules.
      - 4.651
      - 4.641
 
-.. list-table:: Power per cell class, small build (mW)
+.. list-table:: Power per cell class, small build, as synthesized (mW)
    :header-rows: 1
    :widths: 36 16 16 16 16
 
@@ -229,23 +427,11 @@ classes was summed from OpenSTA's power per instance with the same class rules.
      - 0.370
      - 0.393
 
-The small build draws 9.3 mW and still misses its target of 8 mW. Clocking the held registers on
-change took the I2C target from 1.465 to 0.025 mW, the framer's frame counter saved 0.145 mW and
-the fast-command decoder 0.129 mW. The 18 new gates and their comparators add about 1,900 cells,
-which draw 0.023 mW in the gates and little in the logic, because the comparators toggle only
-when a register changes. ``make synth-small`` gave 71,860 cells and 8,682 flops on the RTL of
-this step, against 69,958 cells and 8,682 flops before it and 71,529 cells and 9,014 flops before
-zero skip. The weight store was not changed, and its figure moved by 0.002 mW between synthesis
-runs. With two later fixes of the register file's read data, the released RTL synthesizes to
-70,920 cells and draws 9.31 mW. The large build's power on the released RTL comes only from the
-RTL-annotated run (Top-level verification, section Power).
-
-Where the rest goes
-===================
-
-A third of what remains goes into the datapath flops (3.08 mW, 2.43 mW of it clock), which sit
-in the MAC array's pipeline, in input capture and in the framer's buffer and shift register. The
-copies of the sequencer, the stage controls and the lane state still reload in every cycle and draw
-most of the 1.84 mW of copy flop clock power that is left. The stage controls change in most
-cycles, so gating them would save little, and the sequencer would need its recovery proof to model
-the gate latches first.
+Clocking the held registers on change took the I2C target from 1.465 to 0.025 mW, the framer's frame
+counter saved 0.145 mW and the fast-command decoder 0.129 mW. The 18 new gates and their comparators
+add about 1,900 cells, which draw 0.023 mW in the gates and little in the logic, because the
+comparators toggle only when a register changes. ``make synth-small`` gave 71,860 cells and 8,682
+flops on the RTL of this step, against 69,958 cells and 8,682 flops before it and 71,529 cells and
+9,014 flops before zero skip. The weight store was not changed, and its figure moved by 0.002 mW
+between synthesis runs. With two later fixes of the register file's read data, the release 1.0 RTL
+synthesizes to 70,920 cells.

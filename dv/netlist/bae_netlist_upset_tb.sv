@@ -80,6 +80,11 @@ module bae_netlist_upset_tb;
   integer preload_value[0:MAX_PRELOADS-1];
   integer preload_count = 0;
 
+  // Kinds of protected group that the run must flip, and two that it may
+  localparam integer KINDS = 15;
+  localparam integer REQUIRED_KINDS = 13;
+  integer kind_flips[0:KINDS-1];
+
   integer trace_file = 0;
   integer failures = 0;
   integer register_flips = 0;
@@ -180,6 +185,56 @@ module bae_netlist_upset_tb;
     $fclose(file);
   endtask
 
+  function automatic reg starts_with(input string text, input string prefix);
+    string head;
+    if (text.len() < prefix.len()) return 1'b0;
+    head = text.substr(0, prefix.len() - 1);
+    return head == prefix;
+  endfunction
+
+  function automatic string kind_name(input integer kind);
+    case (kind)
+      0: return "sequencer";
+      1: return "input capture stage controls";
+      2: return "conv stage controls";
+      3: return "dense stage controls";
+      4: return "framer stage controls";
+      5: return "framer state";
+      6: return "bank 0 segments";
+      7: return "bank 1 segments";
+      8: return "I2C bus state";
+      9: return "register file";
+      10: return "fast-command decoder";
+      11: return "reset synchronizers";
+      12: return "lane state";
+      13: return "other input capture state";
+      default: return "other weight store registers";
+    endcase
+  endfunction
+
+  // As the stage control groups of dv/model/scenario.py
+  function automatic integer kind_of(input integer index);
+    string name;
+    if (flip_weight[index]) return (segment_bank(flip_target[index]) == 0) ? 6 : 7;
+    name = register_name(flip_target[index]);
+    if (starts_with(name, "u_sequencer.")) return 0;
+    if (starts_with(name, "u_input_capture.g_lane[")) return 12;
+    if (name == "u_input_capture.u_frame_enable" || name == "u_input_capture.u_good") return 13;
+    if (starts_with(name, "u_input_capture.")) return 1;
+    if (starts_with(name, "u_mac_array.u_conv_layer.")) return 2;
+    if (starts_with(name, "u_mac_array.u_dense_layer.")) return 3;
+    if (name == "u_framer.u_pointer" || name == "u_framer.u_sending" || name == "u_framer.u_word" ||
+        name == "u_framer.u_counter") begin
+      return 5;
+    end
+    if (starts_with(name, "u_framer.")) return 4;
+    if (starts_with(name, "u_i2c_target.u_regs.")) return 9;
+    if (starts_with(name, "u_i2c_target.")) return 8;
+    if (starts_with(name, "u_fcmd_decoder.")) return 10;
+    if (starts_with(name, "u_cfg_reset.") || starts_with(name, "u_core_reset.")) return 11;
+    return 14;
+  endfunction
+
   function automatic integer register_index(input string name);
     integer r;
     for (r = 0; r < REGISTERS; r = r + 1) if (register_name(r) == name) return r;
@@ -245,7 +300,9 @@ module bae_netlist_upset_tb;
     string scenario_path;
     string upsets_path;
     string output_path;
+    integer kind;
 
+    for (kind = 0; kind < KINDS; kind = kind + 1) kind_flips[kind] = 0;
     if (!$value$plusargs("rtl_trace=%s", trace_path)) $fatal(1, "no +rtl_trace=PATH");
     if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=PATH");
     if (!$value$plusargs("upsets=%s", upsets_path)) $fatal(1, "no +upsets=PATH");
@@ -366,6 +423,7 @@ module bae_netlist_upset_tb;
     end
     outstanding[outstanding_count] = index;
     outstanding_count = outstanding_count + 1;
+    kind_flips[kind_of(index)] = kind_flips[kind_of(index)] + 1;
   endtask
 
   // Every flip must be voted out again within the limit
@@ -404,7 +462,12 @@ module bae_netlist_upset_tb;
   endtask
 
   task automatic finish_run();
+    integer kind;
     $fclose(trace_file);
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin
+      $display("upset replay: flips in %s: %0d", kind_name(kind), kind_flips[kind]);
+      if (kind < REQUIRED_KINDS && kind_flips[kind] == 0) fail($sformatf("no flip in %s", kind_name(kind)));
+    end
     if (outstanding_count != 0) fail($sformatf("%0d flips made too late to see their correction", outstanding_count));
     if (next_flip != flip_count) fail($sformatf("%0d flips past the last cycle", flip_count - next_flip));
     $display("upset replay: %0d flips (%0d register, %0d weight), %0d failures",
