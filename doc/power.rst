@@ -294,18 +294,18 @@ Where the power goes
 
 In the small build the buffer removal saves less than the 1.50 mW that ABC's buffers drew. The
 placement start has 16,861 buffers fewer and 6,111 new ones, and its buffers and inverters draw
-1.31 mW against 1.56 mW as synthesized, but the cells that drove ABC's buffers now drive their
-loads themselves. The total falls by 0.12 mW, to 9.19 mW, which still misses the 8 mW target.
+1.31 mW against 1.56 mW as synthesized. The cells that drove ABC's buffers now drive their loads
+themselves, and the switching power of the logic and the flops rises by 0.12 mW. The total falls
+by 0.12 mW, to 9.19 mW, which still misses the 8 mW target.
 
 Half of the small build's power is clock power in flops and gates, 4.65 mW, and it is the same
 in both netlists. The flops outside the copies draw a third of the total (3.08 mW, 2.43 mW of it
 clock). They are the MAC array's pipeline, input capture and the framer's buffer and shift
 register, and they are clocked in every cycle. The copies of the sequencer, the stage controls
 and the lane state reload in every cycle as well and draw most of the 1.84 mW of copy flop clock
-power. The data power, 4.52 mW, is mostly the MAC array's (3.74 mW), in its multipliers and
-adder trees and the buffers that repair_design puts on their fanout. The weight store holds half
-of the cells but draws 0.30 mW, because its copies are clocked only when a segment is written or
-scrubbed.
+power. The data power, 4.52 mW, is mostly the MAC array's (3.74 mW). The weight store holds
+nearly half of the cells but draws 0.30 mW, because its copies are clocked only when a segment is
+written or scrubbed.
 
 The large build's run of ``make power-large`` on the release 1.0 RTL was started and had not
 finished when these figures were written (Top-level verification, section Power). Its last

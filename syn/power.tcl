@@ -39,12 +39,7 @@ foreach pin $pins {
   dict incr origins [lindex [get_property $pin activity] 2]
   incr drivers
 }
-set driven 0
-foreach origin {vcd saif user input} {
-  if {[dict exists $origins $origin]} {
-    incr driven [dict get $origins $origin]
-  }
-}
+set driven [expr {[dict exists $origins vcd] ? [dict get $origins vcd] : 0}]
 if {$driven == 0} {
   fail "no net annotated from $activity_file"
 }
@@ -52,6 +47,13 @@ report_activity_annotation
 puts [format "annotated nets: %d of %d (%.1f%%)" $driven $drivers [expr {100.0 * $driven / $drivers}]]
 foreach origin [lsort [dict keys $origins]] {
   puts [format "  nets with %s activity: %d" $origin [dict get $origins $origin]]
+}
+
+# Every net but the clock must take its activity from the run
+foreach origin [dict keys $origins] {
+  if {$origin ni {vcd clock}} {
+    fail "[dict get $origins $origin] nets with $origin activity"
+  }
 }
 
 # Totals
