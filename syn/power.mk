@@ -58,14 +58,18 @@ build/power-%/$(1)/bae_netlist_tb.vvp: build/power-%/$(1)/netlist.v build/power-
     dv/netlist/bae_netlist_tb.sv
 	$$(call netlist_icarus,$$@,$$(@D),$$<)
 
-# The run is checked against the model as well
-build/power-%/$(1)/activity.vcd: build/power-%/$(1)/bae_netlist_tb.vvp build/power-%/scenario.txt
-	$$(VVP) -n $$< +scenario=build/power-$$*/scenario.txt +trace=$$(@D)/trace.txt +vcd=$$@.part \
+# The run is checked against the model as well, and its nets are then
+# named after the pins that drive them
+build/power-%/$(1)/activity.vcd: build/power-%/$(1)/bae_netlist_tb.vvp build/power-%/scenario.txt \
+    dv/power/vcd_pins.py
+	$$(VVP) -n $$< +scenario=build/power-$$*/scenario.txt +trace=$$(@D)/trace.txt +vcd=$$(@D)/nets.vcd \
 	  +vcd_start=$$(POWER_START) +vcd_cycles=$$(POWER_CYCLES) > $$(@D)/sim.log 2>&1 \
 	  || { tail -n 20 $$(@D)/sim.log; exit 1; }
 	$$(PYTHON) dv/model/bae_model.py build/power-$$*/scenario.txt $$(@D)/trace.txt > $$(@D)/model.log 2>&1 \
 	  || { tail -n 20 $$(@D)/model.log; exit 1; }
 	@tail -n 1 $$(@D)/model.log
+	$$(PYTHON) dv/power/vcd_pins.py $$(@D)/nets.vcd $$(@D)/netlist.v $$@.part
+	rm $$(@D)/nets.vcd
 	mv $$@.part $$@
 
 build/power-%/$(1)/power.txt: build/power-%/$(1)/activity.vcd build/power-%/$(1)/bae_netlist_access.svh syn/power.tcl

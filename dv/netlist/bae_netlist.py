@@ -551,16 +551,21 @@ def check_flattened(groups, flattened):
 # Icarus: weight preload on the PDK's cell models, and the nets make power reads
 
 def dump_lines(modules, flattened):
-    """Every port of the top and every output pin of a cell. OpenSTA gives each load pin its driver's activity."""
+    """Nets of the flat netlist's top, and the output pins that drive an output port.
+
+    Icarus takes one $dumpvars call per pin ever more slowly, so the nets go in one call, and
+    dv/power/vcd_pins.py renames each after its driver. A port bit cannot be renamed that way."""
     if not flattened:
         return ["    $dumpvars(0, dut);"]
     top = modules[TOP]
-    lines = [f"    $dumpvars(0, dut.{name});" for name in top.directions]
+    lines = ["    $dumpvars(1, dut);"]
     for cell in top.cells:
         if cell.kind in modules:
             raise NetlistError(f"{cell.name}: a hierarchy in the flattened netlist")
-        lines += [f"    $dumpvars(0, {flattened_name((cell.name,))}.{pin});" for pin, text in cell.pins.items()
-                  if pin in OUTPUT_PINS and text.strip()]
+        for pin, text in cell.pins.items():
+            bits = top.bits(text) if pin in OUTPUT_PINS else []
+            if len(bits) == 1 and bits[0] and top.directions.get(bits[0].split("[")[0]) == "output":
+                lines.append(f"    $dumpvars(0, {flattened_name((cell.name,))}.{pin});")
     return lines
 
 
