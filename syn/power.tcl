@@ -26,12 +26,13 @@ if {[catch {read_vcd -scope $::env(BAE_VCD_SCOPE) $activity_file} message]} {
 # Share of nets annotated, counted at their drivers
 set origins [dict create]
 set drivers 0
-set pins {}
+set outputs {}
 foreach pin [get_pins -hierarchical -filter "direction == output" *] {
   if {![get_property $pin is_hierarchical]} {
-    lappend pins $pin
+    lappend outputs $pin
   }
 }
+set pins $outputs
 foreach port [all_inputs] {
   lappend pins [sta::get_port_pin $port]
 }
@@ -114,10 +115,10 @@ proc group_power {units} {
 
 lassign [group_power $units] full missing
 
-# Every data pin keeps its level and stops toggling
+# Every data net keeps its level and stops toggling, set at its driver
 set still {}
-foreach pin [get_pins -hierarchical *] {
-  if {![get_property $pin is_hierarchical] && ![sta::is_clock $pin]} {
+foreach pin $outputs {
+  if {![sta::is_clock $pin]} {
     lappend still $pin [lindex [get_property $pin activity] 1]
   }
 }
