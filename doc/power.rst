@@ -161,6 +161,14 @@ dynamic power that remains when every data pin is held still, and data is the re
      - 4.65
      - 4.64
      - 8
+   * - large
+     - placement start
+     - ``make power-large``
+     - 448,280
+     - 41.56
+     - 16.71
+     - 24.76
+     - 25
 
 Budget per unit, small build
 ----------------------------
@@ -233,6 +241,74 @@ Each cell is counted in the unit its hierarchical name starts with, and a buffer
      - 4.52
      - 100%
 
+Budget per unit, large build
+----------------------------
+
+.. list-table:: Power per unit at the placement start, large build (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - MAC array
+     - 181,471
+     - 35.51
+     - 12.08
+     - 23.40
+     - 85%
+   * - Input capture
+     - 5,206
+     - 3.57
+     - 2.75
+     - 0.81
+     - 9%
+   * - Output framer
+     - 3,400
+     - 1.27
+     - 0.93
+     - 0.34
+     - 3%
+   * - Sequencer
+     - 580
+     - 0.52
+     - 0.47
+     - 0.05
+     - 1%
+   * - Weight store
+     - 252,325
+     - 0.38
+     - 0.26
+     - 0.05
+     - 1%
+   * - Fast-command decoder
+     - 452
+     - 0.25
+     - 0.14
+     - 0.10
+     - 1%
+   * - Reset synchronizers
+     - 32
+     - 0.05
+     - 0.05
+     - 0.00
+     - 0%
+   * - I2C target
+     - 4,814
+     - 0.02
+     - 0.02
+     - 0.00
+     - 0%
+   * - Total
+     - 448,280
+     - 41.56
+     - 16.71
+     - 24.76
+     - 100%
+
 Budget per cell class, small build
 ----------------------------------
 
@@ -289,6 +365,62 @@ Budget per cell class, small build
      - 4.52
      - 100%
 
+Budget per cell class, large build
+----------------------------------
+
+.. list-table:: Power per cell class at the placement start, large build (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Combinational logic
+     - 308,260
+     - 13.88
+     - 0.00
+     - 13.84
+     - 33%
+   * - Flops outside the copies
+     - 4,407
+     - 13.04
+     - 10.50
+     - 2.54
+     - 31%
+   * - Buffers and inverters
+     - 72,668
+     - 7.91
+     - 0.00
+     - 7.90
+     - 19%
+   * - Flops of the triplicated copies
+     - 60,987
+     - 5.77
+     - 5.27
+     - 0.47
+     - 14%
+   * - Clock gates
+     - 240
+     - 0.95
+     - 0.94
+     - 0.01
+     - 2%
+   * - Tie cells
+     - 1,718
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0%
+   * - Total
+     - 448,280
+     - 41.56
+     - 16.71
+     - 24.76
+     - 100%
+
 Where the power goes
 --------------------
 
@@ -307,15 +439,19 @@ power. The data power, 4.52 mW, is mostly the MAC array's (3.74 mW). The weight 
 nearly half of the cells but draws 0.30 mW, because its copies are clocked only when a segment is
 written or scrubbed.
 
-The large build's run of ``make power-large`` on the release 1.0 RTL was started and had not
-finished when these figures were written (Top-level verification, section Power). Its last
-measured figures are of the netlist as synthesized of the RTL before the power changes: 66.6 mW
-against the target of 25 mW. The MAC array drew 57.0 mW of it, 43.7 mW of that as data power,
-and ABC's 464,626 buffers drew 28.8 mW. In the small build, taking ABC's buffers out saved
-0.12 mW of the 1.50 mW they drew, because their drivers and the buffers of ``repair_design`` take
-over the load. The large build should therefore not be expected to lose its 28.8 mW of buffer
-power at the placement start, and the MAC array's data power is the part that a change of the
-design has to reduce.
+The large build draws 41.56 mW at the placement start against its target of 25 mW, 29.71 mW of
+it internal and 11.76 mW switching power. Its netlist as synthesized was still running when these
+figures were written. The last figure as synthesized, on the RTL before the power changes, was
+66.6 mW, of which the MAC array drew 57.0 mW (43.7 mW as data power) and ABC's 464,626 buffers
+28.8 mW. How much of the difference comes from the buffer removal and how much from the power
+changes will show when the netlist as synthesized of this RTL has been measured. In the large build the MAC array draws 35.5 of the 41.6 mW (85%), 23.4 mW of it as
+data power and 12.1 mW as clock power. By cell class the logic draws 13.9 mW, the 4,407 flops
+outside the copies 13.0 mW (10.5 mW of it clock), the buffers and inverters 7.9 mW and the copy
+flops 5.8 mW. The flops outside the copies are 7% of the flops and draw almost a third of the
+power, most of them in the MAC array's pipeline, so gating that pipeline further and cutting the
+data power of the multipliers and adder trees are where the large build has to find the 17 mW
+by which it misses its target.
+The weight store holds more than half of the cells and draws 0.38 mW.
 
 Steps of the power changes
 --------------------------
