@@ -440,18 +440,20 @@ nearly half of the cells but draws 0.30 mW, because its copies are clocked only 
 written or scrubbed.
 
 The large build draws 41.56 mW at the placement start against its target of 25 mW, 29.71 mW of
-it internal and 11.76 mW switching power. Its netlist as synthesized was still running when these
-figures were written. The last figure as synthesized, on the RTL before the power changes, was
-66.6 mW, of which the MAC array drew 57.0 mW (43.7 mW as data power) and ABC's 464,626 buffers
-28.8 mW. How much of the difference comes from the buffer removal and how much from the power
-changes will show when the netlist as synthesized of this RTL has been measured. In the large build the MAC array draws 35.5 of the 41.6 mW (85%), 23.4 mW of it as
+it internal and 11.76 mW switching power. The MAC array draws 35.5 mW of it (85%), 23.4 mW as
 data power and 12.1 mW as clock power. By cell class the logic draws 13.9 mW, the 4,407 flops
 outside the copies 13.0 mW (10.5 mW of it clock), the buffers and inverters 7.9 mW and the copy
 flops 5.8 mW. The flops outside the copies are 7% of the flops and draw almost a third of the
-power, most of them in the MAC array's pipeline, so gating that pipeline further and cutting the
-data power of the multipliers and adder trees are where the large build has to find the 17 mW
-by which it misses its target.
-The weight store holds more than half of the cells and draws 0.38 mW.
+power, most of them in the MAC array's pipeline. Gating that pipeline further and cutting the data
+power of the multipliers and adder trees are therefore where the large build has to find the
+17 mW by which it misses its target. The weight store holds more than half of the cells and draws
+0.38 mW.
+
+The large build's netlist as synthesized was still running when these figures were written. The
+last figure as synthesized, on the RTL before the power changes, was 66.6 mW, of which the MAC
+array drew 57.0 mW (43.7 mW as data power) and ABC's 464,626 buffers 28.8 mW. How much of the
+difference comes from the buffer removal and how much from the power changes will show when the
+netlist as synthesized of this RTL has been measured.
 
 Steps of the power changes
 --------------------------
