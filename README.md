@@ -236,8 +236,8 @@ and the fast-command decoder on a die of 160 um.
 | issue | reason |
 |---|---|
 | Power misses both targets. The small build draws 8.22 mW on the netlist that placement starts from, against 8 mW. The large build has not been measured on this revision. | One attempt since release 1.0, measured on the small build by `make power`: the framer's output register loaded once per frame, input capture's stage groups merged and its lane state clocked on change (9.31 to 8.33 mW on the release netlist), and the dense layer's held activations (9.31 to 9.19 mW alone). The figure of 8.22 mW is the placement-start netlist of both changes together, against 8.27 mW on the netlist as synthesized. Most of what remains is datapath flops clocked in every cycle (2.7 mW), the MAC array's logic and buffers, and the copies of the sequencer and stage controls. The large build drew 41.56 mW on release 1.0 at the placement start, 35.5 mW of it in the MAC array, and its run takes over an hour per netlist, so it was not repeated. Its 192 dense multipliers should gain more from the held activations than the small build's 16. |
-| The MAC array's layout is not complete. | Two attempts on this revision's MAC array, both placed at 25% utilization. The first, at the platform's placement density of 65%, routed globally without overflow but had 8,927 detailed routing violations at 30% of the router's first iteration and was stopped. The second, at 35% density, routed globally without overflow with setup slack +0.93 ns, and its detailed router went from 26,312 violations after the first iteration to 14,591 after the second, nearly all spacing and shorts on Metal2, with 1.4 m of wire almost all on Metal2 and Metal3. It was still routing when this revision was committed. The next step is fewer wires into the array, for example a per-layer bank select in the store, which halves the weight wiring. |
-| The weight store's layout is not complete. | Two attempts on the store's RTL of this revision (unchanged in logic since release 1.0). The release's recovery miss came from the SDC, which gave the store's `rst_ni` the chip reset's 5.0 ns input delay. It now takes the synchronizer's own 0.92 ns (1.0 ns), and recovery has +8.46 ns after global routing. The readback path then missed by 0.08 ns with 30% of the period on each side, and the readback ports now take the I2C target's own delays. In the second attempt, at 35% density, the worst path after global routing is the `upset_o` output at its 30% budget, -0.08 ns. The first attempt had 10,418 detailed routing violations at 40% of the first iteration and was stopped; the second was still routing when this revision was committed. |
+| The MAC array's layout is not complete. | Two attempts on this revision's MAC array, both placed at 25% utilization. The first, at the platform's placement density of 65%, routed globally without overflow but had 8,927 detailed routing violations at 30% of the router's first iteration and was stopped. The second, at 35% density, routed globally without overflow with setup slack +0.93 ns, and its detailed router went from 26,312 violations after the first iteration to 14,591 and 13,644 after the next two, nearly all spacing and shorts on Metal2, with 1.4 m of wire almost all on Metal2 and Metal3. It was still routing when this revision was committed. The next step is fewer wires into the array, for example a per-layer bank select in the store, which halves the weight wiring. |
+| The weight store's layout is not complete. | Two attempts on the store's RTL of this revision (unchanged in logic since release 1.0). The release's recovery miss came from the SDC, which gave the store's `rst_ni` the chip reset's 5.0 ns input delay. It now takes the synchronizer's own 0.92 ns (1.0 ns), and recovery has +8.46 ns after global routing. The readback path then missed by 0.08 ns with 30% of the period on each side, and the readback ports now take the I2C target's own delays. In the second attempt, at 35% density, the worst path after global routing is the `upset_o` output at its 30% budget, -0.08 ns. The first attempt had 10,418 detailed routing violations at 40% of the first iteration and was stopped, and the second, at 35% density, had 19,899 at 80% of it and was still routing when this revision was committed, so the lower density did not help the store. |
 | The framer and input capture changed after their layouts passed. | Their layouts in the table are from release 1.0 and were not repeated on this revision. |
 | Fast-corner hold slack is -0.018 ns in the small build after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack was +0.17 ns. |
 | The large build is not laid out, and its synthesis and netlist figures are from release 1.0. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. `make synth` of the large build takes over an hour and was not repeated on this revision. |
@@ -252,4 +252,5 @@ and the fast-command decoder on a die of 160 um.
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. The classifier's `TRIGGERS` upper bytes and byte 3 of `FRAMES` are never non-zero in CI. |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
+| `.ci/run` took 2,601 s on 8 cores, over the aim of about half an hour. | The run shared the machine with two layouts and a power run at a load of 12 to 15, and the classifier added 36 test runs, 45 formal runs and 20 mutant rows. It was not timed on an idle machine. On a 2-core machine it would come near the 120-minute limit, so the test and mutant steps need trimming before the machine shrinks. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
