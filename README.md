@@ -236,7 +236,7 @@ and the fast-command decoder on a die of 160 um.
 | issue | reason |
 |---|---|
 | Power misses both targets. The small build draws 8.22 mW on the netlist that placement starts from, against 8 mW. The large build has not been measured on this revision. | One attempt since release 1.0, measured on the small build by `make power`: the framer's output register loaded once per frame, input capture's stage groups merged and its lane state clocked on change (9.31 to 8.33 mW on the release netlist), and the dense layer's held activations (9.31 to 9.19 mW alone). The figure of 8.22 mW is the placement-start netlist of both changes together, against 8.27 mW on the netlist as synthesized. Most of what remains is datapath flops clocked in every cycle (2.7 mW), the MAC array's logic and buffers, and the copies of the sequencer and stage controls. The large build drew 41.56 mW on release 1.0 at the placement start, 35.5 mW of it in the MAC array, and its run takes over an hour per netlist, so it was not repeated. Its 192 dense multipliers should gain more from the held activations than the small build's 16. |
-| The MAC array's layout is not complete. | Two attempts on this revision's MAC array, both placed at 25% utilization. The first, at the platform's placement density of 65%, routed globally without overflow but had 8,927 detailed routing violations at 30% of the router's first iteration and was stopped. The second, at 35% density, routed globally without overflow with setup slack +0.93 ns, and its detailed router went from 26,312 violations after the first iteration to 14,591 and 13,644 after the next two, nearly all spacing and shorts on Metal2, with 1.4 m of wire almost all on Metal2 and Metal3. It was still routing when this revision was committed. The next step is fewer wires into the array, for example a per-layer bank select in the store, which halves the weight wiring. |
+| The MAC array's layout is not complete. | Two attempts, both placed at 25% utilization. The first, on the release 1.0 MAC array at the platform's placement density of 65%, routed globally without overflow but had 8,927 detailed routing violations at 30% of the router's first iteration and was stopped. The second, on this revision's MAC array at 35% density, routed globally without overflow with setup slack +0.93 ns, and its detailed router went from 26,312 violations after the first iteration to 14,591 and 13,644 after the next two, nearly all spacing and shorts on Metal2, with 1.4 m of wire almost all on Metal2 and Metal3. It was still routing when this revision was committed. The next step is fewer wires into the array, for example a per-layer bank select in the store, which halves the weight wiring. |
 | The weight store's layout is not complete. | Two attempts on the store's RTL of this revision (unchanged in logic since release 1.0). The release's recovery miss came from the SDC, which gave the store's `rst_ni` the chip reset's 5.0 ns input delay. It now takes the synchronizer's own 0.92 ns (1.0 ns), and recovery has +8.46 ns after global routing. The readback path then missed by 0.08 ns with 30% of the period on each side, and the readback ports now take the I2C target's own delays. In the second attempt, at 35% density, the worst path after global routing is the `upset_o` output at its 30% budget, -0.08 ns. The first attempt had 10,418 detailed routing violations at 40% of the first iteration and was stopped, and the second, at 35% density, had 19,899 at 80% of it and was still routing when this revision was committed, so the lower density did not help the store. |
 | The framer and input capture changed after their layouts passed. | Their layouts in the table are from release 1.0 and were not repeated on this revision. |
 | Fast-corner hold slack is -0.018 ns in the small build after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack was +0.17 ns. |
@@ -245,10 +245,10 @@ and the fast-command decoder on a die of 160 um.
 | The classifier has no power figure, no netlist upset test and no layout yet. | They follow in later work. Its synthesized small build has 164,003 cells, over the 40,000 above which the flow lays a block out by unit, and the tree store is about 88% of them. |
 | `make synth` takes over an hour for the large autoencoder, and `make power` over an hour per netlist for it. | Most of synthesis is ABC mapping the weight store. Most of the power run is Icarus simulating 450,000 to 870,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
-| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. `small/frame_counter_wrap` passes on this revision, and `large/i2c_bank_load_fmplus` was last run on release 1.0. |
+| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this merged revision: `small/frame_counter_wrap` passed with the dense layer's change alone, and `large/i2c_bank_load_fmplus` on release 1.0. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
-| Mutant row 32 plants its fault in code that exists only with assertions on. | They check that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the rows were kept as drawn. |
+| Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the row was kept as drawn. |
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. The classifier's `TRIGGERS` upper bytes and byte 3 of `FRAMES` are never non-zero in CI. |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
