@@ -245,7 +245,7 @@ and the fast-command decoder on a die of 160 um.
 | The classifier has no power figure, no netlist upset test and no layout yet. | They follow in later work. Its synthesized small build has 164,003 cells, over the 40,000 above which the flow lays a block out by unit, and the tree store is about 88% of them. |
 | `make synth` takes over an hour for the large autoencoder, and `make power` over an hour per netlist for it. | Most of synthesis is ABC mapping the weight store. Most of the power run is Icarus simulating 450,000 to 870,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
-| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this merged revision: `small/frame_counter_wrap` passed with the dense layer's change alone, and `large/i2c_bank_load_fmplus` on release 1.0. |
+| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. `small/frame_counter_wrap` passes on this revision, and `large/i2c_bank_load_fmplus` was last run on release 1.0. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the row was kept as drawn. |
