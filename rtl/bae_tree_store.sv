@@ -22,21 +22,16 @@ module bae_tree_store
   localparam int unsigned ITEM_W = 8;
   localparam int unsigned SEGMENT_ITEMS = ITEMS_PER_SCRUB_SEGMENT;
   localparam int unsigned SLOTS = SCRUB_SEGMENTS * SEGMENT_ITEMS;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned DECODE_W = BANK_ITEM_ADDR_W / 2;
-  localparam int unsigned DECODE_LINES = 2 ** DECODE_W;
 
   typedef logic [ITEM_W-1:0] item_t;
   typedef item_t [SEGMENT_ITEMS-1:0] segment_items_t;
 
-  logic  [SCRUB_SEGMENT_W-1:0]                     scrub_segment;
-  logic  [ SCRUB_SEGMENTS-1:0]                     scrub_visit;
-  logic                                            pointer_upset;
-  logic  [          BANKS-1:0]                     bank_written;
-  logic  [   DECODE_LINES-1:0]                     write_row;
-  logic  [   DECODE_LINES-1:0]                     write_column;
-  item_t [          BANKS-1:0][         SLOTS-1:0] voted;
-  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0] segment_upset;
+  logic  [SCRUB_SEGMENT_W-1:0]                                        scrub_segment;
+  logic  [ SCRUB_SEGMENTS-1:0]                                        scrub_visit;
+  logic                                                               pointer_upset;
+  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0][SEGMENT_ITEMS-1:0] item_written;
+  item_t [          BANKS-1:0][         SLOTS-1:0]                    voted;
+  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0]                    segment_upset;
 
   // Bits stored by the items of the segment starting at first_item
   function automatic segment_items_t segment_mask(input int unsigned first_item);
@@ -60,42 +55,33 @@ module bae_tree_store
       .mismatch_o(pointer_upset)
   );
 
-  always_comb begin
-    scrub_visit = '0;
-    scrub_visit[scrub_segment] = 1'b1;
-  end
-
-  // Write address predecode
-  always_comb begin
-    write_row = '0;
-    write_row[tree_write_i.item[BANK_ITEM_ADDR_W-1:DECODE_W]] = 1'b1;
-
-    write_column = '0;
-    write_column[tree_write_i.item[DECODE_W-1:0]] = 1'b1;
-
-    for (int b = 0; b < BANKS; b++) begin
-      bank_written[b] = tree_write_i.valid && (tree_write_i.bank == 1'(b));
-    end
-  end
+  // Write, scrub and read selection
+  bae_store_access #(
+      .ITEM_W       (ITEM_W),
+      .BANKS        (BANKS),
+      .SEGMENTS     (SCRUB_SEGMENTS),
+      .SEGMENT_ITEMS(SEGMENT_ITEMS),
+      .ITEMS        (BANK_ITEMS),
+      .ADDR_W       (BANK_ITEM_ADDR_W)
+  ) u_access (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_valid_i  (tree_write_i.valid),
+      .write_bank_i   (tree_write_i.bank),
+      .write_item_i   (tree_write_i.item),
+      .scrub_segment_i(scrub_segment),
+      .read_bank_i    (read_bank_i),
+      .read_item_i    (read_item_i),
+      .voted_i        (voted),
+      .scrub_visit_o  (scrub_visit),
+      .item_written_o (item_written),
+      .read_data_o    (read_data_o)
+  );
 
   // Segments
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment
       localparam int unsigned FIRST_ITEM = s * SEGMENT_ITEMS;
-
-      logic [SEGMENT_ITEMS-1:0] item_written;
-
-      // Write decode
-      for (genvar i = 0; i < SEGMENT_ITEMS; i++) begin : g_item
-        localparam int unsigned ITEM = FIRST_ITEM + i;
-
-        if (ITEM < BANK_ITEMS) begin : g_decode
-          assign item_written[i] = bank_written[b] && write_row[ITEM/DECODE_LINES]
-                                && write_column[ITEM%DECODE_LINES];
-        end else begin : g_pad
-          assign item_written[i] = 1'b0;
-        end
-      end
 
       bae_weight_segment #(
           .ITEM_W    (ITEM_W),
@@ -104,7 +90,7 @@ module bae_tree_store
       ) u_segment (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .write_i     (item_written),
+          .write_i     (item_written[b][s]),
           .write_data_i(tree_write_i.data),
           .scrub_i     (scrub_visit[s]),
           .voted_o     (voted[b][FIRST_ITEM+:SEGMENT_ITEMS]),
@@ -115,14 +101,6 @@ module bae_tree_store
 
   // Corrections
   assign upset_o = |segment_upset || pointer_upset;
-
-  // Readback
-  always_comb begin
-    read_data_o = '0;
-    if (read_item_i < BANK_ITEM_ADDR_W'(BANK_ITEMS)) begin
-      read_data_o = voted[read_bank_i][read_item_i[SLOT_W-1:0]];
-    end
-  end
 
   // Bank contents in datapath layout
   always_comb begin
@@ -145,25 +123,11 @@ module bae_tree_store
 
   // Assertions
 `ifdef BAE_ASSERTIONS_ON
-  logic [BANKS-1:0][SCRUB_SEGMENTS-1:0] segment_written;
-  logic                                 write_mapped;
-  logic [      7:0]                     read_stored;
+  logic [7:0] read_stored;
 
-  assign write_mapped = tree_write_i.item < BANK_ITEM_ADDR_W'(BANK_ITEMS);
-  assign read_stored  = 8'((1 << item_width(int'(read_item_i))) - 1);
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_written
-    for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment_written
-      assign segment_written[b][s] = |g_bank[b].g_segment[s].item_written;
-    end
-  end
+  assign read_stored = 8'((1 << item_width(int'(read_item_i))) - 1);
 `endif
 
-  `BAE_ASSERT_INIT(SegmentsHoldBank, SLOTS >= BANK_ITEMS)
-  `BAE_ASSERT_INIT(PredecodeCoversAddress, 2 * DECODE_W == BANK_ITEM_ADDR_W)
-  `BAE_ASSERT(WriteHitsOneSegment, $onehot0(segment_written), clk_i, rst_ni)
-  `BAE_ASSERT(WriteReachesItem, tree_write_i.valid && write_mapped |-> |segment_written, clk_i,
-              rst_ni)
   `BAE_ASSERT(ReadbackStoredBits, (read_data_o & ~read_stored) == '0, clk_i, rst_ni)
   `BAE_ASSERT(PointerSteps, 1'b1 |=> scrub_segment == SCRUB_SEGMENT_W'($past(scrub_segment) + 1),
               clk_i, rst_ni)
