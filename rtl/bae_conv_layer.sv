@@ -4,9 +4,11 @@
 // frame, and each cycle the layer computes the P conv outputs of one filter, so a slot reads a
 // fixed channel (one of two in the small build) while its weight follows the filter. Slots that
 // only ever read the padding are not built, and a slot whose activation is zero, or whose frame is
-// not valid, holds both operands at zero. Every control is decoded from the sequencer's next view
-// and sits one cycle later in a triplicated register beside its loads, and each pipeline register
-// group sits behind a clock gate of its own that opens for valid frames only.
+// not valid, holds both operands at zero. The products are summed in the cycle they are formed and
+// requantized in the next, so the pipeline registers hold sums and activations. Every control is
+// decoded from the sequencer's next view and sits one cycle later in a triplicated register beside
+// its loads, and each pipeline register group sits behind a clock gate of its own that opens for
+// valid frames only.
 module bae_conv_layer
   import bae_pkg::*;
 (
@@ -36,10 +38,12 @@ module bae_conv_layer
   localparam int unsigned RESULT_STAGE = CONV_RESULT_START - 1;
   localparam bae_seq_t RESET_VIEW = '0;
 
-  // Clock gates of the product registers, a few slots each
+  // Clock gates of the sum registers. Three slots at most share a gate, so
+  // that a gate finds all of its slots idle often.
+  // verilator lint_off UNUSEDPARAM
   localparam int unsigned GATE_FLOPS = 256;
-  localparam int unsigned SLOT_FLOPS = PAIRS * PAIR_W;
-  localparam int unsigned SLOTS_PER_GATE = group_size(CONV_PER_CYCLE, SLOT_FLOPS, GATE_FLOPS);
+  // verilator lint_on UNUSEDPARAM
+  localparam int unsigned SLOTS_PER_GATE = group_size(CONV_PER_CYCLE, 1, 3);
   localparam int unsigned ISSUE_GATES = (CONV_PER_CYCLE + SLOTS_PER_GATE - 1) / SLOTS_PER_GATE;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
@@ -61,23 +65,6 @@ module bae_conv_layer
       if (tap_channel(part * CONV_PER_CYCLE + slot, tap) >= 0) return 1'b1;
     end
     return 1'b0;
-  endfunction
-
-  // Balanced sum of the first-level pairs
-  function automatic bae_conv_acc_t tree_sum(input pairs_t pairs);
-    bae_conv_acc_t [PAIRS-1:0] node;
-    for (int unsigned i = 0; i < PAIRS; i++) begin
-      node[i] = bae_conv_acc_t'(pairs[i]);
-    end
-    for (int unsigned count = PAIRS; count > 1; count = (count + 1) >> 1) begin
-      for (int unsigned i = 0; i < (count >> 1); i++) begin
-        node[i] = node[2*i] + node[2*i+1];
-      end
-      if (count[0]) begin
-        node[count>>1] = node[count-1];
-      end
-    end
-    return node[0];
   endfunction
 
   // We shift by s - 1, add one and drop one more bit. That equals
@@ -135,10 +122,10 @@ module bae_conv_layer
   assign view_weight_row = weight_i[view_bank][int'(view_step)>>PART_BITS];
 
   logic view_tree_valid;
-  logic view_result_bank;
+  logic view_tree_bank;
 
-  assign view_tree_valid  = stage_record(view_q, TREE_STAGE).valid;
-  assign view_result_bank = stage_record(view_q, RESULT_STAGE).bank;
+  assign view_tree_valid = stage_record(view_q, TREE_STAGE).valid;
+  assign view_tree_bank  = stage_record(view_q, TREE_STAGE).bank;
 `endif
 
   // Weight row
@@ -251,22 +238,33 @@ module bae_conv_layer
     `BAE_ASSERT(a_part_follows_view, part_select_q == part_select(view_q), clk_i, rst_ni)
   end
 
-  // Products and first adder level
-  logic                        issue_valid_d;
-  logic   [   ISSUE_GATES-1:0] issue_mismatch;
-  logic   [   ISSUE_GATES-1:0] issue_live_q;
-  logic   [CONV_PER_CYCLE-1:0] slot_live;
-  pairs_t [CONV_PER_CYCLE-1:0] pair_d;
-  pairs_t [CONV_PER_CYCLE-1:0] pair_q;
+  // Products and their sums. The sum of a slot is the balanced tree of its
+  // products, added pairwise at the first level.
+  logic                               issue_valid_d;
+  logic          [   ISSUE_GATES-1:0] issue_mismatch;
+  logic          [   ISSUE_GATES-1:0] issue_live_q;
+  logic          [CONV_PER_CYCLE-1:0] slot_live;
+  pairs_t        [CONV_PER_CYCLE-1:0] pair;
+  bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
+  bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
-  for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_pair_slot
+  for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_sum_slot
     for (genvar i = 0; i < PAIRS; i++) begin : g_pair
       if (2 * i + 1 < TAPS) begin : g_add
-        assign pair_d[j][i] = pair_t'(product[j][2*i]) + pair_t'(product[j][2*i+1]);
+        assign pair[j][i] = pair_t'(product[j][2*i]) + pair_t'(product[j][2*i+1]);
       end else begin : g_pass
-        assign pair_d[j][i] = pair_t'(product[j][2*i]);
+        assign pair[j][i] = pair_t'(product[j][2*i]);
       end
     end
+
+    bae_adder_tree #(
+        .LEAVES(PAIRS),
+        .LEAF_W(PAIR_W),
+        .SUM_W (CONV_ACC_W)
+    ) u_sum (
+        .leaf_i(pair[j]),
+        .sum_o (sum_d[j])
+    );
   end
 
   assign issue_valid_d = stage_record(seq_next_i, CONV_ISSUE_START).valid;
@@ -282,7 +280,7 @@ module bae_conv_layer
 
     // Slots whose taps all read zero are skipped
     bae_gated_group #(
-        .WIDTH       (COUNT * $bits(pairs_t)),
+        .WIDTH       (COUNT * CONV_ACC_W),
         .ENABLE_RESET(stage_record(RESET_VIEW, CONV_ISSUE_START).valid),
         .LIVE_FLAG   (1'b1)
     ) u_issue (
@@ -290,8 +288,8 @@ module bae_conv_layer
         .rst_ni     (rst_ni),
         .enable_d_i (issue_valid_d),
         .condition_i(|tap_live[FIRST+:COUNT]),
-        .d_i        (pair_d[FIRST+:COUNT]),
-        .q_o        (pair_q[FIRST+:COUNT]),
+        .d_i        (sum_d[FIRST+:COUNT]),
+        .q_o        (sum_q[FIRST+:COUNT]),
         .enable_o   (enable),
         .live_o     (issue_live_q[k]),
         .mismatch_o (issue_mismatch[k])
@@ -302,26 +300,43 @@ module bae_conv_layer
     `BAE_ASSERT(a_enable_follows_view, enable == view_valid, clk_i, rst_ni)
   end
 
-  // Adder tree
-  logic                               tree_valid_d;
+  // ReLU and requantization with the shift of the frame's bank
+  logic                            tree_valid_d;
   // verilator lint_off UNUSEDSIGNAL
-  logic                               tree_valid;
+  logic                            tree_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic                               tree_mismatch;
-  logic                               tree_live_q;
-  bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
-  bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
+  logic                            tree_mismatch;
+  logic                            tree_live_q;
+  logic                            tree_bank_d;
+  logic                            tree_bank;
+  logic                            bank_mismatch;
+  bae_shift_t                      tree_shift;
+  bae_act_t   [CONV_PER_CYCLE-1:0] requantized_d;
+  bae_act_t   [CONV_PER_CYCLE-1:0] requantized_q;
 
   assign tree_valid_d = stage_record(seq_next_i, TREE_STAGE).valid;
+  assign tree_bank_d  = stage_record(seq_next_i, TREE_STAGE).bank;
+
+  bae_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(stage_record(RESET_VIEW, TREE_STAGE).bank)
+  ) u_result_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (tree_bank_d),
+      .q_o       (tree_bank),
+      .mismatch_o(bank_mismatch)
+  );
 
   always_comb begin
+    tree_shift = shift_i[tree_bank];
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
-      sum_d[j] = slot_live[j] ? tree_sum(pair_q[j]) : '0;
+      requantized_d[j] = requantize(slot_live[j] ? sum_q[j] : '0, tree_shift);
     end
   end
 
   bae_gated_group #(
-      .WIDTH       ($bits(sum_q)),
+      .WIDTH       ($bits(requantized_q)),
       .ENABLE_RESET(stage_record(RESET_VIEW, TREE_STAGE).valid),
       .LIVE_FLAG   (1'b1)
   ) u_tree (
@@ -329,38 +344,20 @@ module bae_conv_layer
       .rst_ni     (rst_ni),
       .enable_d_i (tree_valid_d),
       .condition_i(|issue_live_q),
-      .d_i        (sum_d),
-      .q_o        (sum_q),
+      .d_i        (requantized_d),
+      .q_o        (requantized_q),
       .enable_o   (tree_valid),
       .live_o     (tree_live_q),
       .mismatch_o (tree_mismatch)
   );
 
-  // ReLU and requantization into the held register of each group
-  logic                            result_bank_d;
-  logic                            result_bank;
-  logic                            bank_mismatch;
-  bae_shift_t                      result_shift;
-  bae_act_t   [CONV_PER_CYCLE-1:0] activation_d;
-  logic       [CONV_PER_CYCLE-1:0] nonzero_d;
-
-  assign result_bank_d = stage_record(seq_next_i, RESULT_STAGE).bank;
-
-  bae_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(stage_record(RESET_VIEW, RESULT_STAGE).bank)
-  ) u_result_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (result_bank_d),
-      .q_o       (result_bank),
-      .mismatch_o(bank_mismatch)
-  );
+  // Activations and their nonzero flags, zero if the requantization was skipped
+  bae_act_t [CONV_PER_CYCLE-1:0] activation_d;
+  logic     [CONV_PER_CYCLE-1:0] nonzero_d;
 
   always_comb begin
-    result_shift = shift_i[result_bank];
     for (int unsigned j = 0; j < CONV_PER_CYCLE; j++) begin
-      activation_d[j] = requantize(tree_live_q ? sum_q[j] : '0, result_shift);
+      activation_d[j] = tree_live_q ? requantized_q[j] : '0;
       nonzero_d[j] = |activation_d[j];
     end
   end
@@ -368,11 +365,13 @@ module bae_conv_layer
   // The dense layer multiplies each group's activations for a whole frame slot and gates its
   // weights with the flags, so both are held here. Each group loads in the phase of its step,
   // a voted line of the dense layer, also for a frame that is not valid, whose tree was skipped
-  // and so loads zeros.
+  // and so loads zeros. A group that holds zeros and would load zeros again is not clocked.
   logic [WORDS_PER_FRAME-1:0] result_load;
+  logic [WORDS_PER_FRAME-1:0] result_change;
 
   for (genvar g = 0; g < WORDS_PER_FRAME; g++) begin : g_result
-    assign result_load[g] = phase_i[(RESULT_STAGE+g)%WORDS_PER_FRAME];
+    assign result_load[g]   = phase_i[(RESULT_STAGE+g)%WORDS_PER_FRAME];
+    assign result_change[g] = (|nonzero_d) || (|nonzero_o[g]);
 
     bae_gated_group #(
         .WIDTH   ($bits(activation_d) + $bits(nonzero_d)),
@@ -381,7 +380,7 @@ module bae_conv_layer
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .enable_d_i (1'b0),
-        .condition_i(result_load[g]),
+        .condition_i(result_load[g] && result_change[g]),
         .d_i        ({activation_d, nonzero_d}),
         .q_o        ({activation_o[g], nonzero_o[g]}),
         // verilator lint_off PINCONNECTEMPTY
@@ -403,20 +402,20 @@ module bae_conv_layer
   `BAE_ASSERT_INIT(a_parts_power_of_two, PARTS == (1 << PART_BITS))
   `BAE_ASSERT_INIT(a_filters_fill_frame, FILTERS * PARTS == WORDS_PER_FRAME)
   `BAE_ASSERT_INIT(a_sum_fits, CONV_ACC_W >= PRODUCT_W + $clog2(TAPS))
-  `BAE_ASSERT_INIT(a_gates_small, SLOTS_PER_GATE * SLOT_FLOPS <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_gates_small, SLOTS_PER_GATE * CONV_ACC_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_gates_cover_slots, (ISSUE_GATES - 1) * SLOTS_PER_GATE < CONV_PER_CYCLE)
-  `BAE_ASSERT_INIT(a_tree_gate_small, CONV_PER_CYCLE * CONV_ACC_W <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_tree_gate_small, CONV_PER_CYCLE * ACT_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_result_gate_small, CONV_PER_CYCLE * (ACT_W + 1) <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_reset_view_idle, row_select(RESET_VIEW) == '0)
 
 
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_skip
-    `BAE_ASSERT(a_skipped_slot_zero, !(|tap_live[j]) |-> pair_d[j] == '0, clk_i, rst_ni)
+    `BAE_ASSERT(a_skipped_slot_zero, !(|tap_live[j]) |-> sum_d[j] == '0, clk_i, rst_ni)
   end
 
   // Each control holds the decode of the current view
   `BAE_ASSERT(a_select_follows_view, row_select_q == row_select(view_q), clk_i, rst_ni)
   `BAE_ASSERT(a_tree_follows_view, tree_valid == view_tree_valid, clk_i, rst_ni)
-  `BAE_ASSERT(a_result_bank_follows_view, result_bank == view_result_bank, clk_i, rst_ni)
+  `BAE_ASSERT(a_tree_bank_follows_view, tree_bank == view_tree_bank, clk_i, rst_ni)
 
 endmodule

@@ -4,13 +4,14 @@
 // g, held for a frame slot, and in step k of its group each of the P multipliers of a half
 // multiplies its activation with the weight of latent k. Position q = g + k counts the cycles from
 // the frame's first dense step, so the eight groups cover every latent once per cycle. Each row (one
-// group and half) sums its products in a P-input tree, and a rotating select routes the eight row
-// sums of a half into the accumulators of its latents, each of which restarts with group 0 and is
-// rounded into its latent register one cycle after group 7. Positions after the bank-in-use window
-// read a copy of their weights taken in its last cycle, and the dense shift is copied earlier too,
-// so no bank is read after that window. Every control is the AND of a voted phase line and a voted
-// record line, both decoded from the sequencer's next view, and every pipeline register group of a
-// frame sits behind a gate of its own.
+// group and half) sums its products in a P-input tree in the cycle they are formed and holds the
+// sum for one more cycle. A rotating select routes the eight row sums of a half into the
+// accumulators of its latents, each of which restarts with group 0 and is rounded into its latent
+// register one cycle after group 7. Positions after the bank-in-use window read a copy of their
+// weights taken in its last cycle, and the dense shift is copied earlier too, so no bank is read
+// after that window. Every control is the AND of a voted phase line and a voted record line, both
+// decoded from the sequencer's next view, and every pipeline register group of a frame sits behind
+// a gate of its own.
 module bae_dense_layer
   import bae_pkg::*;
 (
@@ -104,22 +105,6 @@ module bae_dense_layer
       count = (count + 1) >> 1;
     end
     return node[PARTIALS-1:0];
-  endfunction
-
-  function automatic tree_t tree_sum(input partials_t partials);
-    tree_t [PARTIALS-1:0] node;
-    for (int unsigned i = 0; i < PARTIALS; i++) begin
-      node[i] = tree_t'(partials[i]);
-    end
-    for (int unsigned count = PARTIALS; count > 1; count = (count + 1) >> 1) begin
-      for (int unsigned i = 0; i < (count >> 1); i++) begin
-        node[i] = node[2*i] + node[2*i+1];
-      end
-      if (count[0]) begin
-        node[count>>1] = node[count-1];
-      end
-    end
-    return node[0];
   endfunction
 
   // As in the conv layer, shifting by s - 1, adding one and shifting once
@@ -411,23 +396,33 @@ module bae_dense_layer
     assign row_active[r] = row_valid && (|nonzero_i[GROUP]);
   end
 
-  // Products and first adder levels. Every stage from here on has one clock gate and one live
-  // flag per group of rows or per latent step, because the frame boundary moves through the groups
-  // and a shared gate or flag would hold two frames at once. The two rows of a group share their
-  // activations, so they are live together.
-  partials_t [GROUPS-1:0][HALVES-1:0] partial_d;
-  partials_t [GROUPS-1:0][HALVES-1:0] partial_q;
-  logic      [GROUPS-1:0]             issue_live;
+  // Row sums. Every stage from here on has one clock gate and one live flag per group of rows or
+  // per latent step, because the frame boundary moves through the groups and a shared gate or flag
+  // would hold two frames at once. The two rows of a group share their activations, so they are
+  // live together. The row sum is held for one more cycle, which keeps the accumulators on the
+  // schedule.
+  tree_t [GROUPS-1:0][HALVES-1:0] issue_d;
+  tree_t [GROUPS-1:0][HALVES-1:0] issue_q;
+  logic  [GROUPS-1:0]             issue_live;
 
-  always_comb begin
-    for (int unsigned r = 0; r < ROWS; r++) begin
-      partial_d[r/HALVES][r%HALVES] = first_levels(product[r]);
-    end
+  for (genvar r = 0; r < ROWS; r++) begin : g_row_sum
+    partials_t partial;
+
+    assign partial = first_levels(product[r]);
+
+    bae_adder_tree #(
+        .LEAVES(PARTIALS),
+        .LEAF_W(PARTIAL_W),
+        .SUM_W (TREE_W)
+    ) u_sum (
+        .leaf_i(partial),
+        .sum_o (issue_d[r/HALVES][r%HALVES])
+    );
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_issue_gate
     bae_gated_group #(
-        .WIDTH    ($bits(partial_q[g])),
+        .WIDTH    ($bits(issue_q[g])),
         .ENABLE_W (0),
         .LIVE_FLAG(1'b1)
     ) u_issue (
@@ -435,8 +430,8 @@ module bae_dense_layer
         .rst_ni     (rst_ni),
         .enable_d_i (1'b0),
         .condition_i(row_active[g*HALVES]),
-        .d_i        (partial_d[g]),
-        .q_o        (partial_q[g]),
+        .d_i        (issue_d[g]),
+        .q_o        (issue_q[g]),
         // verilator lint_off PINCONNECTEMPTY
         .enable_o   (),
         .mismatch_o (),
@@ -445,18 +440,9 @@ module bae_dense_layer
     );
   end
 
-  // Rest of the tree
-  tree_t [GROUPS-1:0][HALVES-1:0] sum_d;
+  // Row sums a cycle later
   tree_t [GROUPS-1:0][HALVES-1:0] sum_q;
   logic  [GROUPS-1:0]             row_live;
-
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      for (int unsigned h = 0; h < HALVES; h++) begin
-        sum_d[g][h] = tree_sum(partial_q[g][h]);
-      end
-    end
-  end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_tree_gate
     bae_gated_group #(
@@ -468,7 +454,7 @@ module bae_dense_layer
         .rst_ni     (rst_ni),
         .enable_d_i (1'b0),
         .condition_i(issue_live[g]),
-        .d_i        (sum_d[g]),
+        .d_i        (issue_q[g]),
         .q_o        (sum_q[g]),
         // verilator lint_off PINCONNECTEMPTY
         .enable_o   (),
@@ -621,7 +607,7 @@ module bae_dense_layer
                    SHIFT_STAGE < IN_USE_CYCLES && LATE_STAGE < IN_USE_CYCLES)
   `BAE_ASSERT_INIT(a_last_record_kept,
                    (DENSE_ISSUE_START + ISSUE_POSITIONS) / WORDS_PER_FRAME < RECORDS)
-  `BAE_ASSERT_INIT(a_issue_gates_small, HALVES * PARTIALS * PARTIAL_W <= GATE_FLOPS)
+  `BAE_ASSERT_INIT(a_issue_gates_small, HALVES * TREE_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_tree_gates_small, HALVES * TREE_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_acc_gates_small, HALVES * DENSE_ACC_W <= GATE_FLOPS)
   `BAE_ASSERT_INIT(a_late_groups_small, LATE_GROUP_ROWS * ROW_W <= GATE_FLOPS)
@@ -637,7 +623,7 @@ module bae_dense_layer
   end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_skip
-    `BAE_ASSERT(a_skipped_row_zero, !row_active[r] |-> partial_d[r/HALVES][r%HALVES] == '0, clk_i,
+    `BAE_ASSERT(a_skipped_row_zero, !row_active[r] |-> issue_d[r/HALVES][r%HALVES] == '0, clk_i,
                 rst_ni)
     `BAE_ASSERT(a_rows_live_together, row_active[r] == row_active[r/HALVES*HALVES], clk_i, rst_ni)
   end

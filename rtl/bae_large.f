@@ -6,12 +6,14 @@ rtl/bae_vote_cell.sv
 rtl/bae_reset_sync.sv
 rtl/bae_clock_gate.sv
 rtl/bae_gated_group.sv
+rtl/bae_adder_tree.sv
 rtl/bae_sync.sv
 rtl/bae_lane_rx.sv
 rtl/bae_input_capture.sv
 rtl/bae_sequencer.sv
 rtl/bae_weight_copy.sv
 rtl/bae_weight_segment.sv
+rtl/bae_store_access.sv
 rtl/bae_weight_store.sv
 rtl/bae_conv_layer.sv
 rtl/bae_dense_layer.sv

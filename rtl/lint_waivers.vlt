@@ -3,3 +3,6 @@
 lint_off -rule LATCH -file "*/bae_clock_gate.sv"
 // Package constants describe both builds and the whole map; not every one is used in every build
 lint_off -rule UNUSEDPARAM -file "*/bae_pkg.sv"
+// The store access decode is combinational, and its clock and reset serve only its assertions
+lint_off -rule UNUSEDSIGNAL -file "*/bae_store_access.sv" -match "Signal is not used: 'clk_i'"
+lint_off -rule UNUSEDSIGNAL -file "*/bae_store_access.sv" -match "Signal is not used: 'rst_ni'"
