@@ -4,8 +4,11 @@ package bae_classifier_pkg;
   // Not every unit or build uses every constant of the package
   /* verilator lint_off UNUSEDPARAM */
 
-  // Build selection, matching the autoencoder build whose link it reads
-`ifdef BAE_SMALL
+  // Build selection, matching the autoencoder build whose link it reads.
+  // BAE_CLASSIFIER_TREES sets fewer trees for the layout at reduced size.
+`ifdef BAE_CLASSIFIER_TREES
+  localparam int unsigned TREES = `BAE_CLASSIFIER_TREES;
+`elsif BAE_SMALL
   localparam int unsigned TREES = 16;
 `else
   localparam int unsigned TREES = 32;

@@ -4,8 +4,10 @@
 // engine presents the register pointer with a write strobe in the commit
 // cycle of each data byte and a read strobe in the fetch cycle of each read
 // byte, and reads are decoded from the pointer alone. The registers sit in
-// three triplicated groups clocked on change, so that the decision counters
-// do not clock the configuration and the fault counters.
+// triplicated groups clocked on change, so that the decision counters do not
+// clock the configuration and the fault counters. The lowest bytes of the
+// decision counters move with every decision and have a group of their own,
+// apart from the upper bytes and snapshots.
 module bae_classifier_regs
   import bae_classifier_pkg::*;
 (
@@ -50,6 +52,18 @@ module bae_classifier_regs
     long_counter_t frames;
     long_counter_t triggers;
   } decision_counters_t;
+
+  typedef struct packed {
+    logic [7:0] frames;
+    logic [7:0] triggers;
+  } decision_low_t;
+
+  typedef struct packed {
+    logic [LONG_COUNT_W-9:0] frames;
+    logic [LONG_COUNT_W-9:0] frames_snapshot;
+    logic [LONG_COUNT_W-9:0] triggers;
+    logic [LONG_COUNT_W-9:0] triggers_snapshot;
+  } decision_high_t;
 
   typedef struct packed {
     short_counter_t error_frames;
@@ -146,6 +160,10 @@ module bae_classifier_regs
   control_t                       control_q;
   decision_counters_t             decision_d;
   decision_counters_t             decision_q;
+  decision_low_t                  decision_low_d;
+  decision_low_t                  decision_low_q;
+  decision_high_t                 decision_high_d;
+  decision_high_t                 decision_high_q;
   fault_counters_t                fault_d;
   fault_counters_t                fault_q;
   logic                           clear_counters;
@@ -189,8 +207,24 @@ module bae_classifier_regs
         short_step(fault_q.upsets, events_i.upset, clear_upsets, read && pointer == ADDR_UPSETS);
   end
 
+  // Decision counters in their two groups
+  always_comb begin
+    decision_low_d.frames             = decision_d.frames.count[7:0];
+    decision_low_d.triggers           = decision_d.triggers.count[7:0];
+    decision_high_d.frames            = decision_d.frames.count[LONG_COUNT_W-1:8];
+    decision_high_d.frames_snapshot   = decision_d.frames.snapshot;
+    decision_high_d.triggers          = decision_d.triggers.count[LONG_COUNT_W-1:8];
+    decision_high_d.triggers_snapshot = decision_d.triggers.snapshot;
+
+    decision_q.frames.count           = {decision_high_q.frames, decision_low_q.frames};
+    decision_q.frames.snapshot        = decision_high_q.frames_snapshot;
+    decision_q.triggers.count         = {decision_high_q.triggers, decision_low_q.triggers};
+    decision_q.triggers.snapshot      = decision_high_q.triggers_snapshot;
+  end
+
   logic control_upset;
   logic decision_upset;
+  logic decision_high_upset;
   logic fault_upset;
 
   bae_tmr_reg #(
@@ -205,14 +239,25 @@ module bae_classifier_regs
   );
 
   bae_tmr_reg #(
-      .WIDTH          ($bits(decision_counters_t)),
+      .WIDTH          ($bits(decision_low_t)),
       .CLOCK_ON_CHANGE(1'b1)
   ) u_decision_counters (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (decision_d),
-      .q_o       (decision_q),
+      .d_i       (decision_low_d),
+      .q_o       (decision_low_q),
       .mismatch_o(decision_upset)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH          ($bits(decision_high_t)),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_decision_high (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (decision_high_d),
+      .q_o       (decision_high_q),
+      .mismatch_o(decision_high_upset)
   );
 
   bae_tmr_reg #(
@@ -268,7 +313,7 @@ module bae_classifier_regs
   end
 
   assign config_o.trigger_enable = control_q.trigger_enable;
-  assign upset_o = bus_upset || control_upset || decision_upset || fault_upset;
+  assign upset_o = bus_upset || control_upset || decision_upset || decision_high_upset || fault_upset;
 
   // Assertions
   `BAE_ASSERT(OneAccessPerCycle, !(write && read), clk_i, rst_ni)

@@ -5,7 +5,8 @@
 // cycles after the frame's start of frame, however early the frame was cut.
 // Complete frames drive the load strobes of the datapath stages as their
 // tokens pass slots 2, 1 and 0. The sequencer also keeps the latest bank and
-// works out which banks are in use.
+// works out which banks are in use. The state is clocked on change, because
+// it holds for three cycles of every frame even in back-to-back traffic.
 module bae_decision_sequencer
   import bae_classifier_pkg::*;
 (
@@ -75,7 +76,8 @@ module bae_decision_sequencer
   end
 
   bae_tmr_reg #(
-      .WIDTH($bits(state_t))
+      .WIDTH          ($bits(state_t)),
+      .CLOCK_ON_CHANGE(1'b1)
   ) u_state (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
