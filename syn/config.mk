@@ -38,6 +38,13 @@ ifeq ($(BAE_UNIT),bae_classifier)
 	bae_classifier_regs$$bae_classifier.u_classifier_regs
 endif
 
+# The classifier's layout keeps the small build's features and schedule with
+# fewer trees (BAE_CLASSIFIER_TREES), so that it is laid out whole.
+ifneq ($(BAE_CLASSIFIER_TREES),)
+  export VERILOG_DEFINES += -DBAE_CLASSIFIER_TREES=$(BAE_CLASSIFIER_TREES)
+  export DESIGN_NICKNAME = bae_$(BAE_BUILD)_classifier
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -70,12 +77,26 @@ endif
 ifneq ($(filter $(BAE_UNIT),bae_reset_sync bae_fcmd_decoder),)
   export DIE_AREA = 0 0 160 160
   export CORE_AREA = 20 20 140 140
-else ifneq ($(filter $(BAE_UNIT),bae_mac_array bae_weight_store),)
+else ifneq ($(filter $(BAE_UNIT),bae_mac_array bae_weight_store bae_classifier),)
   export CORE_UTILIZATION ?= 25
   export PLACE_DENSITY ?= 0.35
+  # The platform's global routing script takes only 5% off each layer's
+  # capacity, so the global router packed these designs onto Metal2 and Metal3
+  # and the detailed router was left with thousands of Metal2 shorts. The
+  # flow's own adjustment reserves 40% and pushes wires up to Metal4 and Metal5.
+  export FASTROUTE_TCL =
+  export ROUTING_LAYER_ADJUSTMENT = 0.40
 else
   export CORE_UTILIZATION ?= 40
 endif
+
+# At the platform's core margin of 17.5 um the power ring's outer edge and
+# its via stacks down to the Metal1 rails end 1.2 um from the die edge, so a
+# Metal3 pin on a rail's track had no room to step off it and was left
+# with a spacing violation. A margin of 20 um, as on the fixed dies, leaves
+# 3.5 um.
+export CORE_MARGIN ?= 20
+
 export HOLD_SLACK_MARGIN ?= 0.2
 
 # Figures for make pnr, written after the flow's own final report

@@ -47,6 +47,19 @@ set link_ports [get_ports -quiet {link_word_o* link_sof_o link_valid_o}]
 # hold time.
 set sda_ports [get_ports -quiet sda_oe_o]
 
+# The trigger classifier taps the link on the same chip. The framer drives
+# link_word_o from its output register through the word select, and its own
+# layout shows 4.26 ns from the clock edge at the slow corner, clock tree
+# included, and 0.62 ns at the fast corner. We take 5.0 ns, which leaves
+# 0.7 ns for the wire between the blocks, and a fast clock-to-output with no
+# wire as minimum.
+set tap_ports [get_ports -quiet {link_word_i* link_sof_i link_valid_i}]
+
+# The decision goes to logic on the same chip that is not timed with the
+# classifier. The maximum leaves that logic 30% of the period, and the minimum
+# covers its flop's hold time of up to 0.1 ns, as for the link serializer.
+set decision_ports [get_ports -quiet decision_o*]
+
 proc bae_delay {command ports max min} {
   upvar clk_name clk_name
   if {[llength $ports] > 0} {
@@ -98,8 +111,12 @@ set readback_outputs [get_ports -quiet item_read_data_o*]
 bae_delay set_input_delay $readback_inputs 2.8 $unit_min
 bae_delay set_output_delay $readback_outputs 1.6 0.0
 
+# Classifier ports
+bae_delay set_input_delay $tap_ports 5.0 0.3
+bae_delay set_output_delay $decision_ports $unit_max -0.1
+
 set chip_inputs [concat $lane_ports $i2c_ports $reset_ports $unit_reset_ports $readback_inputs \
-  [get_ports clk_i]]
-set chip_outputs [concat $link_ports $sda_ports $readback_outputs]
+  $tap_ports [get_ports clk_i]]
+set chip_outputs [concat $link_ports $sda_ports $readback_outputs $decision_ports]
 bae_delay set_input_delay [bae_rest [all_inputs] $chip_inputs] $unit_max $unit_min
 bae_delay set_output_delay [bae_rest [all_outputs] $chip_outputs] $unit_max 0.0

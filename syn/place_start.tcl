@@ -8,7 +8,7 @@ read_liberty -corner fast $platform_dir/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 read_lef $platform_dir/lef/sg13g2_tech.lef
 read_lef $platform_dir/lef/sg13g2_stdcell.lef
 read_verilog $::env(BAE_NETLIST)
-link_design bae_top
+link_design [expr {[info exists ::env(BAE_TOP)] ? $::env(BAE_TOP) : "bae_top"}]
 read_sdc [file join [file dirname [info script]] constraint.sdc]
 source $platform_dir/setRC.tcl
 set counts [list [sta::network_leaf_instance_count]]

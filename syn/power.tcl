@@ -11,7 +11,7 @@ proc fail {message} {
 
 read_liberty $::env(BAE_LIBERTY)
 read_verilog $::env(BAE_NETLIST)
-link_design bae_top
+link_design [expr {[info exists ::env(BAE_TOP)] ? $::env(BAE_TOP) : "bae_top"}]
 read_sdc [file join [file dirname [info script]] constraint.sdc]
 
 # Activity of every cell output and port. OpenSTA gives each load pin the
