@@ -57,11 +57,13 @@ TOP_BUILDS := large small
 TOP_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.py))))
 
 TB_SOURCES := \
+  dv/tb/bae_scenario_pkg.sv \
   dv/tb/bae_deserializer.sv \
   dv/tb/bae_link_monitor.sv \
   dv/tb/bae_fcmd_source.sv \
   dv/tb/bae_i2c_master.sv \
   dv/tb/bae_store_backdoor.sv \
+  dv/tb/bae_upset_pkg.sv \
   dv/tb/bae_upset_injector.sv \
   dv/tb/bae_cover.sv \
   dv/tb/bae_i2c_cover.sv \

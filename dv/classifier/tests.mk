@@ -10,6 +10,7 @@ CLS_MODEL_SOURCES := $(CLS_MODEL) $(CLS_SCENARIO) dv/model/bae_model.py dv/model
 CLS_SIM_TIMEOUT ?= 600
 
 CLS_TB_SOURCES := \
+  dv/tb/bae_scenario_pkg.sv \
   dv/tb/bae_i2c_master.sv \
   dv/classifier/tb/bae_tree_backdoor.sv \
   dv/classifier/tb/bae_decision_monitor.sv \

@@ -118,22 +118,140 @@ def scope_index(path, scope, what):
     return found[0]
 
 
+class Segment:
+    """One weight segment as its copies store it: bank, first item, item width and the bits each item keeps."""
+
+    def __init__(self, bank, index, item_width, masks):
+        self.bank = bank
+        self.index = index
+        self.item_width = item_width
+        self.masks = masks
+        self.first_item = index * len(masks)
+
+    def __eq__(self, other):
+        return vars(self) == vars(other)
+
+    def __hash__(self):
+        return hash((self.bank, self.index))
+
+    def stored(self):
+        """Bit positions of the copy value that hold an item bit."""
+        return {slot * self.item_width + bit for slot, mask in enumerate(self.masks)
+                for bit in range(self.item_width) if mask >> bit & 1}
+
+
 def segment_detail(path, module):
-    """Bank and segment of a weight copy, from the store's generate scopes."""
-    return scope_index(path, BANK_SCOPE, "bank"), scope_index(path, SEGMENT_SCOPE, "segment")
+    """A weight copy's segment, from the store's generate scopes and the copy's parameters."""
+    item_width = parameter(module, "ITEM_W")
+    count = parameter(module, "ITEM_COUNT")
+    mask = parameter(module, "ITEM_MASK")
+    masks = [(mask >> (slot * item_width)) & ((1 << item_width) - 1) for slot in range(count)]
+    return Segment(scope_index(path, BANK_SCOPE, "bank"), scope_index(path, SEGMENT_SCOPE, "segment"),
+                   item_width, masks)
+
+
+def design_list(verilator, file_list, top):
+    """Protected registers (name to width) and weight segments (name to Segment) of the elaborated design."""
+    found = instances(elaborate(verilator, file_list, top), top)
+    registers = group(found, REGISTER_MODULE, lambda path, module: parameter(module, "WIDTH"))
+    segments = group(found, SEGMENT_MODULE, segment_detail)
+    if not registers or not segments:
+        raise TargetError(f"found {len(registers)} registers and {len(segments)} weight segments in {top}")
+    return registers, segments
+
+
+# bae_upset_pkg::upset_targets on the functions above, and the flips that its
+# injector picks, shared by the injectors of both blocks
+ACCESS_CLASS = """
+class upset_access extends bae_upset_pkg::upset_targets;
+  virtual function int unsigned registers();
+    return REGISTERS;
+  endfunction
+
+  virtual function string register_label(input int unsigned register);
+    return register_name(register);
+  endfunction
+
+  virtual function int unsigned register_bits(input int unsigned register);
+    return register_width(register);
+  endfunction
+
+  virtual function bae_upset_pkg::upset_register_t read_register(input int unsigned register,
+                                                                 input int unsigned copy);
+    return bae_upset_pkg::upset_register_t'(register_copy(register, copy));
+  endfunction
+
+  virtual function int unsigned segments();
+    return SEGMENT_GROUPS;
+  endfunction
+
+  virtual function int unsigned slots();
+    return SEGMENT_SLOTS;
+  endfunction
+
+  virtual function int unsigned bank_of(input int unsigned segment);
+    return segment_bank(segment);
+  endfunction
+
+  virtual function int unsigned first_item_of(input int unsigned segment);
+    return segment_first_item(segment);
+  endfunction
+
+  virtual function bae_upset_pkg::upset_item_t stored_mask(input int unsigned segment,
+                                                           input int unsigned slot);
+    segment_value_t mask = segment_mask(segment);
+    return bae_upset_pkg::upset_item_t'(mask[slot]);
+  endfunction
+
+  virtual function bae_upset_pkg::upset_item_t read_item(input int unsigned segment,
+                                                         input int unsigned slot,
+                                                         input int unsigned copy);
+    segment_value_t value = segment_copy(segment, copy);
+    return bae_upset_pkg::upset_item_t'(value[slot]);
+  endfunction
+
+endclass
+
+// A flip picked by bae_upset_pkg's injector, made from the module's own
+// process; returns whether the copy changed as asked
+function automatic logic flip_copy(input bae_upset_pkg::upset_t upset);
+  register_value_t register_value;
+  segment_value_t  segment_value;
+
+  if (upset.kind == bae_upset_pkg::UPSET_REGISTER) begin
+    register_value = register_copy(upset.target, upset.copy);
+    set_register_copy(upset.target, upset.copy,
+                      register_value ^ (register_value_t'(1) << upset.bit_index));
+    return register_copy(upset.target, upset.copy) != register_value;
+  end
+  segment_value = segment_copy(upset.target, upset.copy);
+  segment_value[upset.slot][upset.bit_index] = !segment_value[upset.slot][upset.bit_index];
+  set_segment_copy(upset.target, upset.copy, segment_value);
+  return segment_copy(upset.target, upset.copy) == segment_value;
+endfunction"""
 
 
 def case_lines(entries, indent):
     return [f"{indent}{key}: {text};" for key, text in entries]
 
 
+def function_lines(header, selector, entries, default):
+    """A function of the list: one case per register, segment or copy."""
+    return header + [f"  case ({selector})"] + case_lines(entries, "    ") + \
+        [f"    default: {default};", "  endcase", "endfunction", ""]
+
+
 def render(registers, segments, instance, source, item_type="bae_item_t",
            items_per_segment="ITEMS_PER_SEGMENT"):
     widest = max(width for copies in registers.values() for _, width in copies.values())
+    slots = {len(copies[0][1].masks) for copies in segments.values()}
+    if len(slots) != 1:
+        raise TargetError(f"weight segments of {sorted(slots)} items")
     lines = [f"// Generated by dv/tb/bae_upset_targets.py from {source}",
              "",
              f"localparam int unsigned REGISTERS = {len(registers)};",
              f"localparam int unsigned SEGMENT_GROUPS = {len(segments)};",
+             f"localparam int unsigned SEGMENT_SLOTS = {slots.pop()};",
              f"localparam int unsigned REGISTER_BITS = {widest};",
              "",
              "typedef logic [REGISTER_BITS-1:0] register_value_t;",
@@ -154,57 +272,49 @@ def render(registers, segments, instance, source, item_type="bae_item_t",
             reads.append((COPIES * index + copy, f"return register_value_t'({path})"))
             writes.append((COPIES * index + copy, f"{path} = value[{width - 1}:0]"))
 
-    lines += ["function automatic string register_name(input int unsigned register);",
-              "  case (register)"]
-    lines += case_lines(names, "    ")
-    lines += ['    default: return "";', "  endcase", "endfunction", ""]
-    lines += ["function automatic int unsigned register_width(input int unsigned register);",
-              "  case (register)"]
-    lines += case_lines(widths, "    ")
-    lines += ["    default: return 0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic register_value_t register_copy(input int unsigned register,",
-              "                                                  input int unsigned copy);",
-              f"  case ({COPIES} * register + copy)"]
-    lines += case_lines(reads, "    ")
-    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic void set_register_copy(input int unsigned register, input int unsigned copy,",
-              "                                         input register_value_t value);",
-              f"  case ({COPIES} * register + copy)"]
-    lines += case_lines(writes, "    ")
-    lines += ["    default: ;", "  endcase", "endfunction", ""]
+    lines += function_lines(["function automatic string register_name(input int unsigned register);"],
+                            "register", names, 'return ""')
+    lines += function_lines(["function automatic int unsigned register_width(input int unsigned register);"],
+                            "register", widths, "return 0")
+    lines += function_lines(["function automatic register_value_t register_copy(input int unsigned register,",
+                             "                                                  input int unsigned copy);"],
+                            f"{COPIES} * register + copy", reads, "return '0")
+    lines += function_lines(["function automatic void set_register_copy(input int unsigned register, "
+                             "input int unsigned copy,",
+                             "                                         input register_value_t value);"],
+                            f"{COPIES} * register + copy", writes, "")
 
     # Weight segments
     banks = []
     firsts = []
+    masks = []
     reads = []
     writes = []
     for index, copies in enumerate(segments.values()):
-        bank, segment = copies[0][1]
-        banks.append((index, f"return {bank}"))
-        firsts.append((index, f"return {segment} * {items_per_segment}"))
+        segment = copies[0][1]
+        banks.append((index, f"return {segment.bank}"))
+        firsts.append((index, f"return {segment.first_item}"))
+        masks.append((index, "return {" + ", ".join(f"{segment.item_width}'h{mask:x}"
+                                                     for mask in reversed(segment.masks)) + "}"))
         for copy in range(COPIES):
             path = f"{instance}.{copies[copy][0]}.item_q"
             reads.append((COPIES * index + copy, f"return {path}"))
             writes.append((COPIES * index + copy, f"{path} = value"))
 
-    lines += ["function automatic int unsigned segment_bank(input int unsigned segment);",
-              "  case (segment)"]
-    lines += case_lines(banks, "    ")
-    lines += ["    default: return 0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic int unsigned segment_first_item(input int unsigned segment);",
-              "  case (segment)"]
-    lines += case_lines(firsts, "    ")
-    lines += ["    default: return 0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic segment_value_t segment_copy(input int unsigned segment,",
-              "                                                input int unsigned copy);",
-              f"  case ({COPIES} * segment + copy)"]
-    lines += case_lines(reads, "    ")
-    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic void set_segment_copy(input int unsigned segment, input int unsigned copy,",
-              "                                        input segment_value_t value);",
-              f"  case ({COPIES} * segment + copy)"]
-    lines += case_lines(writes, "    ")
-    lines += ["    default: ;", "  endcase", "endfunction"]
+    lines += function_lines(["function automatic int unsigned segment_bank(input int unsigned segment);"],
+                            "segment", banks, "return 0")
+    lines += function_lines(["function automatic int unsigned segment_first_item(input int unsigned segment);"],
+                            "segment", firsts, "return 0")
+    lines += function_lines(["function automatic segment_value_t segment_mask(input int unsigned segment);"],
+                            "segment", masks, "return '0")
+    lines += function_lines(["function automatic segment_value_t segment_copy(input int unsigned segment,",
+                             "                                                input int unsigned copy);"],
+                            f"{COPIES} * segment + copy", reads, "return '0")
+    lines += function_lines(["function automatic void set_segment_copy(input int unsigned segment, "
+                             "input int unsigned copy,",
+                             "                                        input segment_value_t value);"],
+                            f"{COPIES} * segment + copy", writes, "")
+    lines += ACCESS_CLASS.strip("\n").split("\n")
     return "\n".join(lines) + "\n"
 
 
@@ -221,11 +331,7 @@ def main(arguments=None):
     options = parser.parse_args(arguments)
 
     try:
-        found = instances(elaborate(options.verilator, options.file_list, options.top), options.top)
-        registers = group(found, REGISTER_MODULE, lambda path, module: parameter(module, "WIDTH"))
-        segments = group(found, SEGMENT_MODULE, segment_detail)
-        if not registers or not segments:
-            raise TargetError(f"found {len(registers)} registers and {len(segments)} weight segments")
+        registers, segments = design_list(options.verilator, options.file_list, options.top)
     except TargetError as error:
         print(f"bae_upset_targets: {error}", file=sys.stderr)
         return 1

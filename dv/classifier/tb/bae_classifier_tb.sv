@@ -1,6 +1,7 @@
 // Trigger classifier top-level testbench
 module bae_classifier_tb
   import bae_classifier_pkg::*;
+  import bae_scenario_pkg::*;
 ;
 
   localparam realtime HALF_PERIOD = 7.8125ns;
@@ -93,75 +94,12 @@ module bae_classifier_tb
   event i2c_request;
   int trace_file;
 
-  function automatic void split(input string line, output string words[$]);
-    int start = -1;
-
-    words = {};
-    for (int i = 0; i <= line.len(); i++) begin
-      byte  character = (i < line.len()) ? line.getc(i) : 8'd32;
-      logic blank = character inside {8'd9, 8'd10, 8'd13, 8'd32} || character == "#";
-
-      if (blank && start >= 0) begin
-        words.push_back(line.substr(start, i - 1));
-        start = -1;
-      end else if (!blank && start < 0) begin
-        start = i;
-      end
-      if (character == "#") break;
-    end
-  endfunction
-
-  function automatic bit is_digits(input string text, input bit hex);
-    if (text.len() == 0) return 1'b0;
-    for (int i = 0; i < text.len(); i++) begin
-      byte character = text.getc(i);
-      if (!(character inside {["0" : "9"]} ||
-            (hex && (character inside {["a" : "f"], ["A" : "F"]})))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Decimal, or hexadecimal with 0x
-  function automatic int number(input string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") begin
-      if (!is_digits(text.substr(2, text.len() - 1), 1'b1))
-        $fatal(1, "scenario: bad number %s", text);
-      return text.substr(2, text.len() - 1).atohex();
-    end
-    if (text.len() > 1 && text.getc(0) == "-") return -number(text.substr(1, text.len() - 1));
-    if (!is_digits(text, 1'b0)) $fatal(1, "scenario: bad number %s", text);
-    return text.atoi();
-  endfunction
-
-  // Hexadecimal, 0x optional
-  function automatic int hex_number(input string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") text = text.substr(2, text.len() - 1);
-    if (!is_digits(text, 1'b1)) $fatal(1, "scenario: bad hex number %s", text);
-    return text.atohex();
-  endfunction
-
-  function automatic void expect_words(input string words[$], input int count);
-    if (words.size() != count) begin
-      $fatal(1, "scenario: %s takes %0d fields, got %0d", words[0], count - 1, words.size() - 1);
-    end
-  endfunction
-
   // Kept in file order within a cycle
   function automatic void add_event(input int at, input string text);
-    int position;
-
     if (text.substr(0, 4) == "flip ") begin
-      position = flip_cycle.size();
-      while (position > 0 && flip_cycle[position-1] > at) position--;
-      flip_cycle.insert(position, at);
-      flip_text.insert(position, text);
+      insert_timed(flip_cycle, flip_text, at, text);
     end else begin
-      position = event_cycle.size();
-      while (position > 0 && event_cycle[position-1] > at) position--;
-      event_cycle.insert(position, at);
-      event_text.insert(position, text);
+      insert_timed(event_cycle, event_text, at, text);
     end
   endfunction
 

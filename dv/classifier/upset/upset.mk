@@ -2,7 +2,7 @@
 UPSET_BUILDS := large small
 UPSET_CASE_DIR := dv/tests/cases/classifier/upset
 UPSET_CASES := $(sort $(basename $(notdir $(wildcard $(UPSET_CASE_DIR)/*.py))))
-UPSET_BENCH_SOURCES := $(CLS_TB_SOURCES) dv/classifier/upset/bae_classifier_upset_injector.sv \
+UPSET_BENCH_SOURCES := $(CLS_TB_SOURCES) dv/tb/bae_upset_pkg.sv dv/classifier/upset/bae_classifier_upset_injector.sv \
   dv/classifier/upset/bae_classifier_upset_bench.sv
 UPSET_CHECK := dv/classifier/upset/bae_classifier_upsets.py
 UPSET_SCENARIO := dv/classifier/upset/bae_classifier_upset_scenario.py

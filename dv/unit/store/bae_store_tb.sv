@@ -1,6 +1,7 @@
 // Weight store unit testbench
 module bae_store_tb;
   import bae_pkg::*;
+  import bae_store_model_pkg::*;
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned COPIES = 3;
@@ -68,21 +69,23 @@ module bae_store_tb;
   end
 
   // Model of the three copies and the scrub schedule
-  bae_item_t   model                  [BANKS] [SLOTS][COPIES];
-  int unsigned model_pointer;
+  store_model #(
+      .ITEM_W(ITEM_W),
+      .BANKS(BANKS),
+      .SEGMENTS(SEGMENTS),
+      .SEGMENT_ITEMS(ITEMS_PER_SEGMENT),
+      .ITEMS(ITEM_COUNT)
+  ) model = new();
   int unsigned cycle_count = 0;
-  flip_t       pending                [    $];
+  flip_t pending[$];
   int unsigned last_repair;
-  bit          last_upset;
+  bit last_upset;
   int unsigned upset_cycles = 0;
-  bit          pointer_flipped = 1'b0;
-  int          blocked_bank = -1;
-  int unsigned blocked_segment;
-  int unsigned blocked_copy;
-  bit          sweep = 1'b1;
+  bit pointer_flipped = 1'b0;
+  bit sweep = 1'b1;
   int unsigned sweep_position = 0;
 
-  string       test_name;
+  string test_name;
   int unsigned errors;
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -99,56 +102,30 @@ module bae_store_tb;
     return 6'h00;
   endfunction
 
-  function automatic int unsigned segment_items(input int unsigned segment);
-    int unsigned first = segment * ITEMS_PER_SEGMENT;
-    if (first >= ITEM_COUNT) return 0;
-    if (ITEM_COUNT - first < ITEMS_PER_SEGMENT) return ITEM_COUNT - first;
-    return ITEMS_PER_SEGMENT;
-  endfunction
-
-  function automatic bae_item_t model_vote(input int unsigned b, input int unsigned item);
-    if (item >= SLOTS) return '0;
-    return (model[b][item][0] & model[b][item][1]) | (model[b][item][1] & model[b][item][2])
-         | (model[b][item][2] & model[b][item][0]);
-  endfunction
-
-  function automatic bit model_mismatch(input int unsigned b, input int unsigned segment);
-    int unsigned first = segment * ITEMS_PER_SEGMENT;
-    for (int unsigned n = first; n < first + ITEMS_PER_SEGMENT; n++) begin
-      if (model[b][n][0] != model[b][n][1] || model[b][n][1] != model[b][n][2]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit write_hits(input int unsigned b, input int unsigned segment);
-    return item_write.valid && item_write.bank == 1'(b) && int'(item_write.item) < ITEM_COUNT
-        && int'(item_write.item) / ITEMS_PER_SEGMENT == segment;
-  endfunction
-
   function automatic bae_bank_t expected_bank(input int unsigned b);
     bae_bank_t contents;
     for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-      contents.calib[ch] = CALIB_W'(model_vote(b, ch));
+      contents.calib[ch] = CALIB_W'(model.vote(b, ch));
     end
     for (int unsigned f = 0; f < FILTERS; f++) begin
       for (int unsigned t = 0; t < 9; t++) begin
-        contents.conv[f][t] = model_vote(b, CONV_FIRST + 9 * f + t);
+        contents.conv[f][t] = model.vote(b, CONV_FIRST + 9 * f + t);
       end
     end
     for (int unsigned j = 0; j < LATENTS; j++) begin
       for (int unsigned o = 0; o < CONV_OUTPUTS; o++) begin
-        contents.dense[j][o] = model_vote(b, DENSE_FIRST + CONV_OUTPUTS * j + o);
+        contents.dense[j][o] = model.vote(b, DENSE_FIRST + CONV_OUTPUTS * j + o);
       end
     end
-    contents.conv_shift  = SHIFT_W'(model_vote(b, SHIFT_FIRST));
-    contents.dense_shift = SHIFT_W'(model_vote(b, SHIFT_FIRST + 1));
+    contents.conv_shift  = SHIFT_W'(model.vote(b, SHIFT_FIRST));
+    contents.dense_shift = SHIFT_W'(model.vote(b, SHIFT_FIRST + 1));
     return contents;
   endfunction
 
   function automatic void check_outputs();
     bae_item_t expected;
 
-    expected = int'(read_addr) < ITEM_COUNT ? model_vote(int'(read_bank), int'(read_addr)) : '0;
+    expected = int'(read_addr) < ITEM_COUNT ? model.vote(int'(read_bank), int'(read_addr)) : '0;
     if (read_data !== expected) begin
       error($sformatf(
             "bank %0d item %0d reads %h, expected %h", read_bank, read_addr, read_data, expected));
@@ -163,9 +140,14 @@ module bae_store_tb;
         for (int unsigned c = 0; c < COPIES; c++) begin
           bae_item_t held;
           held = u_backdoor.peek(b, n, c);
-          if (held !== model[b][n][c]) begin
+          if (held !== model.copies[b][n][c]) begin
             error($sformatf(
-                  "bank %0d item %0d copy %0d holds %h, expected %h", b, n, c, held, model[b][n][c]
+                  "bank %0d item %0d copy %0d holds %h, expected %h",
+                  b,
+                  n,
+                  c,
+                  held,
+                  model.copies[b][n][c]
                   ));
           end
         end
@@ -196,46 +178,15 @@ module bae_store_tb;
   // Tests drive inputs and inject flips just after a falling edge. The
   // outputs are checked 1 ns later, the model follows the rising edge, and
   // the gated clocks and repairs are checked 1 ns after it.
-  bit          [BANKS-1:0][SEGMENTS-1:0] enable;
-  bit                                    expect_upset;
-  int unsigned                           expected_edges;
-  int unsigned                           edges_before;
+  bit          expect_upset;
+  int unsigned expected_edges;
+  int unsigned edges_before;
 
   function automatic void predict();
-    expect_upset   = pointer_flipped;
-    expected_edges = 0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < SEGMENTS; s++) begin
-        bit mismatch;
-        mismatch = model_mismatch(b, s);
-        enable[b][s] = write_hits(b, s) || (model_pointer == s && mismatch);
-        if (enable[b][s]) begin
-          if (mismatch) expect_upset = 1'b1;
-          expected_edges += (blocked_bank == int'(b) && blocked_segment == s) ? COPIES - 1 : COPIES;
-        end
-      end
-    end
-  endfunction
-
-  function automatic void update_model();
-    bae_item_t next_value;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < SEGMENTS; s++) begin
-        if (!enable[b][s]) continue;
-        for (int unsigned n = s * ITEMS_PER_SEGMENT; n < (s + 1) * ITEMS_PER_SEGMENT; n++) begin
-          if (write_hits(b, s) && item_write.item == bae_item_addr_t'(n)) begin
-            next_value = item_write.data & stored_mask(n);
-          end else begin
-            next_value = model_vote(b, n);
-          end
-          for (int unsigned c = 0; c < COPIES; c++) begin
-            if (blocked_bank == int'(b) && blocked_segment == s && blocked_copy == c) continue;
-            model[b][n][c] = next_value;
-          end
-        end
-      end
-    end
-    model_pointer = (model_pointer + 1) % SEGMENTS;
+    model.write_valid = item_write.valid;
+    model.write_bank  = int'(item_write.bank);
+    model.write_item  = int'(item_write.item);
+    model.predict(pointer_flipped, expect_upset, expected_edges);
   endfunction
 
   always begin : scoreboard
@@ -249,7 +200,7 @@ module bae_store_tb;
     edges_before = gated_edges;
 
     @(posedge clk);
-    if (rst_n) update_model();
+    if (rst_n) model.update(item_write.data & stored_mask(int'(item_write.item)));
     cycle_count++;
 
     #1;
@@ -293,7 +244,7 @@ module bae_store_tb;
   task automatic flip(input int unsigned b, input int unsigned item, input int unsigned copy,
                       input int unsigned bit_index);
     u_backdoor.flip(b, item, copy, bit_index);
-    model[b][item][copy] ^= bae_item_t'(1) << bit_index;
+    model.copies[b][item][copy] ^= bae_item_t'(1) << bit_index;
     pending.push_back('{bank: b, item: item, cycle: cycle_count});
   endtask
 
@@ -303,7 +254,7 @@ module bae_store_tb;
   endtask
 
   task automatic wait_for_visit(input int unsigned segment);
-    while (model_pointer != segment) cycle();
+    while (model.pointer != segment) cycle();
   endtask
 
   task automatic drain();
@@ -321,25 +272,25 @@ module bae_store_tb;
     item_write = '0;
     pending.delete();
     pointer_flipped = 1'b0;
-    foreach (model[b, n, c]) model[b][n][c] = '0;
+    model.clear();
 
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
-    model_pointer = 0;
+    model.pointer = 0;
   endtask
 
   // Segment that the scrubber visits a given number of cycles from now
   function automatic int unsigned segment_ahead(input int unsigned distance);
-    return (model_pointer + distance) % SEGMENTS;
+    return (model.pointer + distance) % SEGMENTS;
   endfunction
 
   // The small build has segments with fewer than two items
   task automatic align_populated(input int unsigned distance);
-    while (segment_items(segment_ahead(distance)) < 2) cycle();
+    while (model.segment_items(segment_ahead(distance)) < 2) cycle();
   endtask
 
   function automatic int unsigned random_item_in(input int unsigned segment);
-    return segment * ITEMS_PER_SEGMENT + $urandom_range(segment_items(segment) - 1);
+    return segment * ITEMS_PER_SEGMENT + $urandom_range(model.segment_items(segment) - 1);
   endfunction
 
   function automatic int unsigned random_item();
@@ -370,9 +321,9 @@ module bae_store_tb;
       end
     endcase
 
-    blocked_bank = int'(b);
-    blocked_segment = s;
-    blocked_copy = copy;
+    model.blocked_bank = int'(b);
+    model.blocked_segment = s;
+    model.blocked_copy = copy;
     write(b, s * ITEMS_PER_SEGMENT + offset, data);
     if (last_upset !== 1'b0) error("write with a stuck gate counted as an upset");
 
@@ -382,7 +333,7 @@ module bae_store_tb;
       default:
       release dut.u_weight_store.g_bank[0].g_segment[29].u_segment.g_copy[2].u_copy.enable_i;
     endcase
-    blocked_bank = -1;
+    model.blocked_bank = -1;
     pending.push_back('{bank: b, item: s * ITEMS_PER_SEGMENT + offset, cycle: cycle_count - 1});
   endtask
 
@@ -504,7 +455,7 @@ module bae_store_tb;
       n = random_item();
       value = 8'($urandom);
       u_backdoor.preload(b, n, value);
-      for (int unsigned c = 0; c < COPIES; c++) model[b][n][c] = value[5:0] & stored_mask(n);
+      for (int unsigned c = 0; c < COPIES; c++) model.copies[b][n][c] = value[5:0] & stored_mask(n);
       read(b, n);
       cycle();
       if (read_data !== (value[5:0] & stored_mask(n))) begin
@@ -552,7 +503,7 @@ module bae_store_tb;
     align_populated(12);
     s = segment_ahead(12);
     first = s * ITEMS_PER_SEGMENT;
-    last = first + segment_items(s) - 1;
+    last = first + model.segment_items(s) - 1;
     flip_random_bit(0, first, 1);
     cycle();
     if (last_upset !== 1'b0) error("upset before the write");
@@ -597,7 +548,7 @@ module bae_store_tb;
     align_populated(5);
     s = segment_ahead(5);
     first = s * ITEMS_PER_SEGMENT;
-    last = first + segment_items(s) - 1;
+    last = first + model.segment_items(s) - 1;
     flip_random_bit(1, first, 0);
     wait_for_visit(s);
     write(1, last, 6'h31);
@@ -645,7 +596,7 @@ module bae_store_tb;
       b = c == 1 ? 1 : 0;
       n = (c == 0 ? 3 : c == 1 ? 17 : 29) * ITEMS_PER_SEGMENT;
       offset = $urandom_range(ITEMS_PER_SEGMENT - 1);
-      data = model_vote(b, n + offset) ^ stored_mask(n + offset);
+      data = model.vote(b, n + offset) ^ stored_mask(n + offset);
       upsets_before = upset_cycles;
       write_gate_stuck(c, offset, data);
       read(b, n + offset);
@@ -697,7 +648,7 @@ module bae_store_tb;
         int unsigned n;
         b = $urandom_range(1);
         n = random_item();
-        if (!model_mismatch(b, n / ITEMS_PER_SEGMENT)) flip_random_bit(b, n, $urandom_range(2));
+        if (!model.mismatch(b, n / ITEMS_PER_SEGMENT)) flip_random_bit(b, n, $urandom_range(2));
       end
 
       cycle();

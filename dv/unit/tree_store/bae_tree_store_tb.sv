@@ -1,6 +1,7 @@
 // Tree store unit testbench
 module bae_tree_store_tb;
   import bae_classifier_pkg::*;
+  import bae_store_model_pkg::*;
 
   localparam int unsigned COPIES = 3;
   localparam int unsigned REPORT_LIMIT = 20;
@@ -91,17 +92,19 @@ module bae_tree_store_tb;
   endfunction
 
   // Model of the three copies and the scrub schedule
-  byte_t       model          [BANKS] [SLOTS][COPIES];
-  int unsigned model_pointer;
+  store_model #(
+      .ITEM_W(8),
+      .BANKS(BANKS),
+      .SEGMENTS(SPEC_SEGMENTS),
+      .SEGMENT_ITEMS(SPEC_SEGMENT_ITEMS),
+      .ITEMS(SPEC_ITEMS)
+  ) model = new();
   int unsigned cycle_count = 0;
   flip_t       pending        [    $];
   int unsigned last_repair;
   bit          last_upset;
   int unsigned upset_cycles = 0;
   bit          pointer_flipped = 1'b0;
-  int          blocked_bank = -1;
-  int unsigned blocked_segment;
-  int unsigned blocked_copy;
   bit          sweep = 1'b1;
   int unsigned sweep_position = 0;
 
@@ -124,51 +127,26 @@ module bae_tree_store_tb;
     return is_index(item) ? 8'h0f : 8'hff;
   endfunction
 
-  function automatic int unsigned segment_items(input int unsigned segment);
-    int unsigned first = segment * SPEC_SEGMENT_ITEMS;
-    if (first >= SPEC_ITEMS) return 0;
-    if (SPEC_ITEMS - first < SPEC_SEGMENT_ITEMS) return SPEC_ITEMS - first;
-    return SPEC_SEGMENT_ITEMS;
-  endfunction
-
-  function automatic byte_t model_vote(input int unsigned b, input int unsigned item);
-    if (item >= SPEC_ITEMS) return '0;
-    return (model[b][item][0] & model[b][item][1]) | (model[b][item][1] & model[b][item][2])
-         | (model[b][item][2] & model[b][item][0]);
-  endfunction
-
-  function automatic bit model_mismatch(input int unsigned b, input int unsigned segment);
-    for (int unsigned n = segment * SPEC_SEGMENT_ITEMS; n < (segment + 1) * SPEC_SEGMENT_ITEMS; n++) begin
-      if (model[b][n][0] != model[b][n][1] || model[b][n][1] != model[b][n][2]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit write_hits(input int unsigned b, input int unsigned segment);
-    return tree_write.valid && tree_write.bank == 1'(b) && int'(tree_write.item) < SPEC_ITEMS
-        && int'(tree_write.item) / SPEC_SEGMENT_ITEMS == segment;
-  endfunction
-
   function automatic void check_bank(input int unsigned b);
     for (int unsigned t = 0; t < SPEC_TREES; t++) begin
       for (int unsigned n = 0; n < 7; n++) begin
-        if (bank[b].tree[t].node[n].index !== 4'(model_vote(b, SPEC_TREE_ITEMS * t + 2 * n))) begin
+        if (bank[b].tree[t].node[n].index !== 4'(model.vote(b, SPEC_TREE_ITEMS * t + 2 * n))) begin
           error($sformatf("bank %0d tree %0d node %0d index differs", b, t, n));
         end
-        if (bank[b].tree[t].node[n].threshold !== model_vote(b, SPEC_TREE_ITEMS * t + 2 * n + 1)) begin
+        if (bank[b].tree[t].node[n].threshold !== model.vote(b, SPEC_TREE_ITEMS * t + 2 * n + 1)) begin
           error($sformatf("bank %0d tree %0d node %0d threshold differs", b, t, n));
         end
       end
       for (int unsigned l = 0; l < 8; l++) begin
-        if (bank[b].tree[t].leaf[l] !== model_vote(b, SPEC_TREE_ITEMS * t + 14 + l)) begin
+        if (bank[b].tree[t].leaf[l] !== model.vote(b, SPEC_TREE_ITEMS * t + 14 + l)) begin
           error($sformatf("bank %0d tree %0d leaf %0d differs", b, t, l));
         end
       end
     end
-    if (bank[b].bias !== {model_vote(b, SPEC_BIAS + 1), model_vote(b, SPEC_BIAS)}) begin
+    if (bank[b].bias !== {model.vote(b, SPEC_BIAS + 1), model.vote(b, SPEC_BIAS)}) begin
       error($sformatf("bank %0d bias differs", b));
     end
-    if (bank[b].threshold !== {model_vote(b, SPEC_THRESHOLD + 1), model_vote(b, SPEC_THRESHOLD)}) begin
+    if (bank[b].threshold !== {model.vote(b, SPEC_THRESHOLD + 1), model.vote(b, SPEC_THRESHOLD)}) begin
       error($sformatf("bank %0d decision threshold differs", b));
     end
   endfunction
@@ -176,7 +154,7 @@ module bae_tree_store_tb;
   function automatic void check_outputs();
     byte_t expected;
 
-    expected = int'(read_item) < SPEC_ITEMS ? model_vote(int'(read_bank), int'(read_item)) : '0;
+    expected = int'(read_item) < SPEC_ITEMS ? model.vote(int'(read_bank), int'(read_item)) : '0;
     if (read_data !== expected) begin
       error($sformatf(
             "bank %0d item %0d reads %h, expected %h", read_bank, read_item, read_data, expected));
@@ -186,10 +164,10 @@ module bae_tree_store_tb;
       check_bank(b);
       for (int unsigned n = 0; n < SLOTS; n++) begin
         for (int unsigned c = 0; c < COPIES; c++) begin
-          if (peek(b, n, c) !== model[b][n][c]) begin
+          if (peek(b, n, c) !== model.copies[b][n][c]) begin
             error($sformatf(
                   "bank %0d item %0d copy %0d holds %h, expected %h", b, n, c, peek(b, n, c),
-                  model[b][n][c]));
+                  model.copies[b][n][c]));
           end
         end
       end
@@ -219,11 +197,10 @@ module bae_tree_store_tb;
   // Tests drive inputs and make flips just after a falling edge. The outputs
   // are checked 1 ns later, the model follows the rising edge, and the gated
   // clocks and repairs are checked 1 ns after it.
-  bit          [BANKS-1:0][SPEC_SEGMENTS-1:0] enable;
-  bit                                         expect_upset;
-  int unsigned                                expected_edges;
-  int unsigned                                edges_before;
-  int unsigned                                gated_edges = 0;
+  bit          expect_upset;
+  int unsigned expected_edges;
+  int unsigned edges_before;
+  int unsigned gated_edges = 0;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_edge_bank
     for (genvar s = 0; s < SPEC_SEGMENTS; s++) begin : g_edge_segment
@@ -236,40 +213,10 @@ module bae_tree_store_tb;
   end
 
   function automatic void predict();
-    expect_upset   = pointer_flipped;
-    expected_edges = 0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < SPEC_SEGMENTS; s++) begin
-        bit mismatch;
-        mismatch = model_mismatch(b, s);
-        enable[b][s] = write_hits(b, s) || (model_pointer == s && mismatch);
-        if (enable[b][s]) begin
-          if (mismatch) expect_upset = 1'b1;
-          expected_edges += (blocked_bank == int'(b) && blocked_segment == s) ? COPIES - 1 : COPIES;
-        end
-      end
-    end
-  endfunction
-
-  function automatic void update_model();
-    byte_t next_value;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < SPEC_SEGMENTS; s++) begin
-        if (!enable[b][s]) continue;
-        for (int unsigned n = s * SPEC_SEGMENT_ITEMS; n < (s + 1) * SPEC_SEGMENT_ITEMS; n++) begin
-          if (write_hits(b, s) && int'(tree_write.item) == n) begin
-            next_value = tree_write.data & stored_mask(n);
-          end else begin
-            next_value = model_vote(b, n);
-          end
-          for (int unsigned c = 0; c < COPIES; c++) begin
-            if (blocked_bank == int'(b) && blocked_segment == s && blocked_copy == c) continue;
-            model[b][n][c] = next_value;
-          end
-        end
-      end
-    end
-    model_pointer = (model_pointer + 1) % SPEC_SEGMENTS;
+    model.write_valid = tree_write.valid;
+    model.write_bank  = int'(tree_write.bank);
+    model.write_item  = int'(tree_write.item);
+    model.predict(pointer_flipped, expect_upset, expected_edges);
   endfunction
 
   always begin : scoreboard
@@ -285,7 +232,7 @@ module bae_tree_store_tb;
     edges_before = gated_edges;
 
     @(posedge clk);
-    if (rst_n) update_model();
+    if (rst_n) model.update(tree_write.data & stored_mask(int'(tree_write.item)));
     cycle_count++;
 
     #1;
@@ -334,7 +281,7 @@ module bae_tree_store_tb;
     request_bit = bit_index;
     request_copies = COPIES'(1) << copy;
     wait (request_copies == '0);
-    model[b][item][copy][bit_index] = !model[b][item][copy][bit_index];
+    model.copies[b][item][copy][bit_index] = !model.copies[b][item][copy][bit_index];
     pending.push_back('{bank: b, item: item, cycle: cycle_count});
   endtask
 
@@ -344,7 +291,7 @@ module bae_tree_store_tb;
   endtask
 
   task automatic wait_for_visit(input int unsigned segment);
-    while (model_pointer != segment) cycle();
+    while (model.pointer != segment) cycle();
   endtask
 
   task automatic drain();
@@ -362,25 +309,25 @@ module bae_tree_store_tb;
     tree_write = '0;
     pending.delete();
     pointer_flipped = 1'b0;
-    foreach (model[b, n, c]) model[b][n][c] = '0;
+    model.clear();
 
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
-    model_pointer = 0;
+    model.pointer = 0;
   endtask
 
   // Segment that the scrubber visits a given number of cycles from now
   function automatic int unsigned segment_ahead(input int unsigned distance);
-    return (model_pointer + distance) % SPEC_SEGMENTS;
+    return (model.pointer + distance) % SPEC_SEGMENTS;
   endfunction
 
   // The last segments of a bank hold fewer items or none
   task automatic align_populated(input int unsigned distance);
-    while (segment_items(segment_ahead(distance)) < 2) cycle();
+    while (model.segment_items(segment_ahead(distance)) < 2) cycle();
   endtask
 
   function automatic int unsigned random_item_in(input int unsigned segment);
-    return segment * SPEC_SEGMENT_ITEMS + $urandom_range(segment_items(segment) - 1);
+    return segment * SPEC_SEGMENT_ITEMS + $urandom_range(model.segment_items(segment) - 1);
   endfunction
 
   function automatic int unsigned random_item();
@@ -411,9 +358,9 @@ module bae_tree_store_tb;
       end
     endcase
 
-    blocked_bank = int'(b);
-    blocked_segment = s;
-    blocked_copy = copy;
+    model.blocked_bank = int'(b);
+    model.blocked_segment = s;
+    model.blocked_copy = copy;
     write(b, s * SPEC_SEGMENT_ITEMS + offset, data);
     if (last_upset !== 1'b0) error("write with a stuck gate counted as an upset");
 
@@ -422,7 +369,7 @@ module bae_tree_store_tb;
       1: release u_tree_store.g_bank[1].g_segment[11].u_segment.g_copy[1].u_copy.enable_i;
       default: release u_tree_store.g_bank[0].g_segment[27].u_segment.g_copy[2].u_copy.enable_i;
     endcase
-    blocked_bank = -1;
+    model.blocked_bank = -1;
 
     // The stale copy counts as flipped from the cycle after the write
     pending.push_back('{bank: b, item: s * SPEC_SEGMENT_ITEMS + offset, cycle: cycle_count});
@@ -596,7 +543,7 @@ module bae_tree_store_tb;
     align_populated(12);
     s = segment_ahead(12);
     first = s * SPEC_SEGMENT_ITEMS;
-    last = first + segment_items(s) - 1;
+    last = first + model.segment_items(s) - 1;
     flip_random_bit(0, first, 1);
     cycle();
     if (last_upset !== 1'b0) error("upset before the write");
@@ -641,7 +588,7 @@ module bae_tree_store_tb;
     align_populated(5);
     s = segment_ahead(5);
     first = s * SPEC_SEGMENT_ITEMS;
-    last = first + segment_items(s) - 1;
+    last = first + model.segment_items(s) - 1;
     flip_random_bit(1, first, 0);
     wait_for_visit(s);
     write(1, last, 8'h96);
@@ -689,7 +636,7 @@ module bae_tree_store_tb;
       b = c == 1 ? 1 : 0;
       n = (c == 0 ? 2 : c == 1 ? 11 : 27) * SPEC_SEGMENT_ITEMS;
       offset = $urandom_range(SPEC_SEGMENT_ITEMS - 1);
-      data = model_vote(b, n + offset) ^ stored_mask(n + offset);
+      data = model.vote(b, n + offset) ^ stored_mask(n + offset);
       upsets_before = upset_cycles;
       write_gate_stuck(c, offset, data);
       read(b, n + offset);
@@ -741,7 +688,7 @@ module bae_tree_store_tb;
         int unsigned n;
         b = $urandom_range(1);
         n = random_item();
-        if (!model_mismatch(b, n / SPEC_SEGMENT_ITEMS)) flip_random_bit(b, n, $urandom_range(2));
+        if (!model.mismatch(b, n / SPEC_SEGMENT_ITEMS)) flip_random_bit(b, n, $urandom_range(2));
       end
 
       cycle();
