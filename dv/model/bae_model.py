@@ -191,14 +191,16 @@ def frame_string(build, bank, lane_error, counter, latents):
     return bits + number_bits(crc8(bits), 8)
 
 
+def bits_value(bits):
+    value = 0
+    for bit in bits:
+        value = (value << 1) | bit
+    return value
+
+
 def frame_words(build, bits):
-    words = []
-    for index in range(WORDS_PER_FRAME):
-        word = 0
-        for bit in bits[index * build.link_width:(index + 1) * build.link_width]:
-            word = (word << 1) | bit
-        words.append(word)
-    return words
+    width = build.link_width
+    return [bits_value(bits[index * width:(index + 1) * width]) for index in range(WORDS_PER_FRAME)]
 
 
 class BankView:
@@ -222,6 +224,55 @@ def encode(build, view, channels):
 
 
 # Scenario and trace files
+
+
+def read_items(path):
+    """Line numbers and words of the lines of a scenario or trace file that hold more than a comment."""
+    try:
+        with open(path) as file:
+            lines = file.read().splitlines()
+    except OSError as error:
+        raise ModelError(f"cannot read {path}: {error}") from None
+    for line_number, text in enumerate(lines, 1):
+        words = text.split("#")[0].split()
+        if words:
+            yield line_number, words, text
+
+
+def read_trace_values(path, fields):
+    """Trace lines from the first cycle in reset, as cycle, rst_ni, the other values and the text.
+
+    A value that is not a number is None until rst_ni is first released, and an error after."""
+    trace = []
+    released = False
+    for line_number, words, text in read_items(path):
+        if len(words) != fields:
+            raise ModelError(f"{path}:{line_number}: {len(words)} fields, expected {fields}")
+        try:
+            cycle = int(words[0], 16)
+            reset_n = int(words[1], 16)
+        except ValueError:
+            raise ModelError(f"{path}:{line_number}: bad cycle or rst_ni") from None
+
+        # The block is undefined until rst_ni has been asserted once, so the
+        # cycles before that are not part of the run
+        if not trace and reset_n != 0:
+            continue
+        released = released or reset_n == 1
+        values = []
+        for word in words[2:]:
+            try:
+                values.append(int(word, 16))
+            except ValueError:
+                if released:
+                    raise ModelError(f"{path}:{line_number}: unknown value {word}") from None
+                values.append(None)
+        trace.append((cycle, reset_n, values, text))
+    if not trace:
+        raise ModelError(f"{path}: rst_ni is never asserted")
+    if not released:
+        raise ModelError(f"{path}: rst_ni is never released")
+    return trace
 
 
 def number(text):
@@ -287,16 +338,8 @@ class Scenario:
         self.read(path)
 
     def read(self, path):
-        try:
-            with open(path) as file:
-                lines = file.read().splitlines()
-        except OSError as error:
-            raise ModelError(f"cannot read {path}: {error}") from None
         raw_frames = []
-        for line_number, line in enumerate(lines, 1):
-            words = line.split("#")[0].split()
-            if not words:
-                continue
+        for line_number, words, _ in read_items(path):
             try:
                 self.item(words, raw_frames)
             except ModelError as error:
@@ -414,49 +457,14 @@ class TraceLine:
 
 
 def read_trace(path, build):
-    fields = build.lanes + 10
-    try:
-        with open(path) as file:
-            lines = file.read().splitlines()
-    except OSError as error:
-        raise ModelError(f"cannot read {path}: {error}") from None
     trace = []
-    released = False
-    for line_number, text in enumerate(lines, 1):
-        words = text.split("#")[0].split()
-        if not words:
-            continue
-        if len(words) != fields:
-            raise ModelError(f"{path}:{line_number}: {len(words)} fields, expected {fields}")
+    for cycle, reset_n, values, text in read_trace_values(path, build.lanes + 10):
         entry = TraceLine()
-        entry.text = text
-        try:
-            entry.cycle = int(words[0], 16)
-            entry.reset_n = int(words[1], 16)
-        except ValueError:
-            raise ModelError(f"{path}:{line_number}: bad cycle or rst_ni") from None
-
-        # The block is undefined until rst_ni has been asserted once, so the
-        # cycles before that are not part of the run
-        if not trace and entry.reset_n != 0:
-            continue
-        released = released or entry.reset_n == 1
-        values = []
-        for word in words[2:]:
-            try:
-                values.append(int(word, 16))
-            except ValueError:
-                if released:
-                    raise ModelError(f"{path}:{line_number}: unknown value {word}") from None
-                values.append(None)
+        entry.cycle, entry.reset_n, entry.text = cycle, reset_n, text
         entry.lane_words = values[:build.lanes]
         (entry.fcmd, entry.scl, entry.sda, entry.address, entry.link_word, entry.sof, entry.valid,
          entry.sda_oe) = values[build.lanes:]
         trace.append(entry)
-    if not trace:
-        raise ModelError(f"{path}: rst_ni is never asserted")
-    if not released:
-        raise ModelError(f"{path}: rst_ni is never released")
     return trace
 
 

@@ -447,16 +447,21 @@ class Case:
                 lines.append(f"preload {bank} {item} 0x{value:x}")
         for frame in self.frames:
             lines.append("frame " + " ".join(f"{int(value):03x}" for value in frame))
+        return "\n".join(lines + self.render_timed()) + "\n"
+
+    def render_timed(self):
+        """Event and expectation lines, each kind in cycle order."""
+        lines = []
         for cycle, kind, fields in sorted(self.events, key=lambda entry: entry[0]):
             lines.append(" ".join(["event", str(cycle), kind] + fields))
         for cycle, kind, fields in sorted(self.expectations, key=lambda entry: entry[0]):
             lines.append(" ".join(["expect", str(cycle), kind] + fields))
-        return "\n".join(lines) + "\n"
+        return lines
 
 
-def load_case(path):
+def load_case(path, prefix="case"):
     path = Path(path)
-    spec = importlib.util.spec_from_file_location(f"case_{path.stem}", path)
+    spec = importlib.util.spec_from_file_location(f"{prefix}_{path.stem}", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module
@@ -466,16 +471,33 @@ def builds_of(module):
     return tuple(getattr(module, "BUILDS", ("large", "small")))
 
 
-def print_runs(paths):
+def print_runs(paths, load=load_case, all_builds=tuple(bae_model.SHAPES)):
     """Prints build/case for every build of every case. A case that cannot
-    be loaded is listed in both builds, where it fails."""
+    be loaded is listed in every build, where it fails."""
     for path in paths:
         try:
-            builds = builds_of(load_case(path))
+            builds = builds_of(load(path))
         except Exception:
-            builds = tuple(bae_model.SHAPES)
+            builds = all_builds
         for build_name in builds:
             print(f"{build_name}/{Path(path).stem}")
+    return 0
+
+
+def write_case(case_class, module, build_name, case_path, output, program):
+    """Builds one case in one build and writes its scenario file; 1 if it does not build."""
+    if build_name not in builds_of(module):
+        print(f"{program}: {case_path} does not run in the {build_name} build")
+        return 1
+    case = case_class(build_name, module.SEED, Path(case_path).stem)
+    try:
+        module.build(case)
+    except CaseError as error:
+        print(f"{program}: {Path(case_path).stem}: {error}")
+        return 1
+    output = Path(output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text(case.render())
     return 0
 
 
@@ -497,20 +519,7 @@ def main(arguments=None):
         return 0
     if options.build is None or options.output is None:
         parser.error("a build and an output file are required")
-    if options.build not in builds_of(module):
-        print(f"scenario: {options.case} does not run in the {options.build} build")
-        return 1
-
-    case = Case(options.build, module.SEED, Path(options.case).stem)
-    try:
-        module.build(case)
-    except CaseError as error:
-        print(f"scenario: {Path(options.case).stem}: {error}")
-        return 1
-    output = Path(options.output)
-    output.parent.mkdir(parents=True, exist_ok=True)
-    output.write_text(case.render())
-    return 0
+    return write_case(Case, module, options.build, options.case, options.output, "scenario")
 
 
 if __name__ == "__main__":

@@ -1,6 +1,7 @@
 // Trigger classifier on the link of the autoencoder testbench, with its own I2C master
 module bae_classifier_integration
   import bae_classifier_pkg::*;
+  import bae_scenario_pkg::*;
 (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -67,33 +68,6 @@ module bae_classifier_integration
   int    trace_file = 0;
   int    reset_cycle = 0;
   logic  released = 1'b0;
-
-  function automatic void split(input string line, output string words[$]);
-    int start = -1;
-
-    words = {};
-    for (int i = 0; i <= line.len(); i++) begin
-      byte  character = (i < line.len()) ? line.getc(i) : 8'd32;
-      logic blank = character inside {8'd9, 8'd10, 8'd13, 8'd32} || character == "#";
-
-      if (blank && start >= 0) begin
-        words.push_back(line.substr(start, i - 1));
-        start = -1;
-      end else if (!blank && start < 0) begin
-        start = i;
-      end
-      if (character == "#") break;
-    end
-  endfunction
-
-  function automatic int number(input string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") return text.substr(2, text.len() - 1).atohex();
-    for (int i = 0; i < text.len(); i++) begin
-      if (!(text.getc(i) inside {["0" : "9"]}))
-        $fatal(1, "classifier scenario: bad number %s", text);
-    end
-    return text.atoi();
-  endfunction
 
   function automatic void read_scenario(input string path);
     int    file;

@@ -225,11 +225,7 @@ def frame_bits(shape, words):
     return bits
 
 
-def bits_value(bits):
-    value = 0
-    for bit in bits:
-        value = (value << 1) | bit
-    return value
+bits_value = bae_model.bits_value
 
 
 class Frame:
@@ -588,15 +584,7 @@ class Scenario:
         self.read(path)
 
     def read(self, path):
-        try:
-            with open(path) as file:
-                lines = file.read().splitlines()
-        except OSError as error:
-            raise ModelError(f"cannot read {path}: {error}") from None
-        for line_number, line in enumerate(lines, 1):
-            words = line.split("#")[0].split()
-            if not words:
-                continue
+        for line_number, words, _ in bae_model.read_items(path):
             try:
                 self.item(words)
             except ModelError as error:
@@ -670,46 +658,13 @@ TRACE_FIELDS = 10
 
 
 def read_trace(path):
-    try:
-        with open(path) as file:
-            lines = file.read().splitlines()
-    except OSError as error:
-        raise ModelError(f"cannot read {path}: {error}") from None
     trace = []
-    released = False
-    for line_number, text in enumerate(lines, 1):
-        words = text.split("#")[0].split()
-        if not words:
-            continue
-        if len(words) != TRACE_FIELDS:
-            raise ModelError(f"{path}:{line_number}: {len(words)} fields, expected {TRACE_FIELDS}")
+    for cycle, reset_n, values, text in bae_model.read_trace_values(path, TRACE_FIELDS):
         entry = TraceLine()
-        entry.text = text
-        try:
-            entry.cycle = int(words[0], 16)
-            entry.reset_n = int(words[1], 16)
-        except ValueError:
-            raise ModelError(f"{path}:{line_number}: bad cycle or rst_ni") from None
-
-        # The block is undefined until rst_ni has been asserted once
-        if not trace and entry.reset_n != 0:
-            continue
-        released = released or entry.reset_n == 1
-        values = []
-        for word in words[2:]:
-            try:
-                values.append(int(word, 16))
-            except ValueError:
-                if released:
-                    raise ModelError(f"{path}:{line_number}: unknown value {word}") from None
-                values.append(None)
+        entry.cycle, entry.reset_n, entry.text = cycle, reset_n, text
         (entry.valid, entry.sof, entry.word, entry.scl, entry.sda, entry.address, entry.decision,
          entry.sda_oe) = values
         trace.append(entry)
-    if not trace:
-        raise ModelError(f"{path}: rst_ni is never asserted")
-    if not released:
-        raise ModelError(f"{path}: rst_ni is never released")
     return trace
 
 

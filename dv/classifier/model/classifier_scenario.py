@@ -2,7 +2,6 @@
 """Writes the scenario file of one classifier case for one build."""
 
 import argparse
-import importlib.util
 import sys
 from pathlib import Path
 
@@ -151,35 +150,18 @@ class Case(encoder_scenario.Case):
             else:
                 sof, word = self.idle_words[cycle]
                 lines.append(f"link {cycle} 0 {sof} {word:0{width}x}")
-        for cycle, kind, fields in sorted(self.events, key=lambda entry: entry[0]):
-            lines.append(" ".join(["event", str(cycle), kind] + fields))
-        for cycle, kind, fields in sorted(self.expectations, key=lambda entry: entry[0]):
-            lines.append(" ".join(["expect", str(cycle), kind] + fields))
-        return "\n".join(lines) + "\n"
+        return "\n".join(lines + self.render_timed()) + "\n"
 
 
 def load_case(path):
-    path = Path(path)
-    spec = importlib.util.spec_from_file_location(f"classifier_case_{path.stem}", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+    return encoder_scenario.load_case(path, "classifier_case")
 
 
-def builds_of(module):
-    return tuple(getattr(module, "BUILDS", ("large", "small")))
+builds_of = encoder_scenario.builds_of
 
 
 def print_runs(paths):
-    """Prints build/case for every build of every case; a case that cannot be loaded runs in both."""
-    for path in paths:
-        try:
-            builds = builds_of(load_case(path))
-        except Exception:
-            builds = tuple(model.SHAPES)
-        for build_name in builds:
-            print(f"{build_name}/{Path(path).stem}")
-    return 0
+    return encoder_scenario.print_runs(paths, load_case, tuple(model.SHAPES))
 
 
 def main(arguments=None):
@@ -193,20 +175,8 @@ def main(arguments=None):
     parser.add_argument("output", help="scenario file to write")
     options = parser.parse_args(arguments)
 
-    module = load_case(options.case)
-    if options.build not in builds_of(module):
-        print(f"classifier_scenario: {options.case} does not run in the {options.build} build")
-        return 1
-    case = Case(options.build, module.SEED, Path(options.case).stem)
-    try:
-        module.build(case)
-    except CaseError as error:
-        print(f"classifier_scenario: {Path(options.case).stem}: {error}")
-        return 1
-    output = Path(options.output)
-    output.parent.mkdir(parents=True, exist_ok=True)
-    output.write_text(case.render())
-    return 0
+    return encoder_scenario.write_case(Case, load_case(options.case), options.build, options.case,
+                                       options.output, "classifier_scenario")
 
 
 if __name__ == "__main__":
