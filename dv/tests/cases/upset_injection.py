@@ -28,6 +28,7 @@ MISS = "u_sequencer.u_miss"
 ACTIVE_BANK = "u_sequencer.u_active_bank"
 SWAP_PENDING = "u_sequencer.u_swap_pending"
 LANE_WORD = "u_input_capture.g_lane[0].u_lane.u_word"
+WORD_STAGE = "u_input_capture.u_word_stage"
 FRAMER_WORD = "u_framer.u_word"
 LINE_STATE = "u_i2c_target.u_bus.u_line_state"
 BYTE_STATE = "u_i2c_target.u_bus.u_byte_state"
@@ -127,6 +128,7 @@ def schedule_edges(case, schedule, cycle):
                 schedule.register(cycle, PHASE, copy, bit)
                 schedule.register(cycle, PHASE_COUNTED, (copy + 1) % 3, bit)
                 schedule.register(cycle, LANE_WORD, (copy + 2) % 3, bit)
+                schedule.register(schedule.take(schedule.find(cycle, phase)), WORD_STAGE, copy, bit)
             cycle = schedule.take(schedule.find(cycle, phase))
             schedule.register(cycle, STATE, copy, copy % 2)
             schedule.register(cycle, RECORDS, (copy + 1) % 3)
