@@ -165,9 +165,9 @@ def read_netlist(path):
     return modules
 
 
-def instances(modules, name=TOP, path=()):
+def instances(modules, name=None, path=()):
     """Every cell below a module at any depth, as (instance path, cell), parents before their insides."""
-    for cell in modules[name].cells:
+    for cell in modules[name or TOP].cells:
         yield path + (cell.name,), cell
         if cell.kind in modules:
             yield from instances(modules, cell.kind, path + (cell.name,))
@@ -300,12 +300,7 @@ def find_copies(modules):
 
 def rtl_list(file_list, verilator):
     try:
-        tree = bae_upset_targets.elaborate(verilator, file_list, TOP)
-        found = bae_upset_targets.instances(tree, TOP)
-        registers = bae_upset_targets.group(found, bae_upset_targets.REGISTER_MODULE,
-                                            lambda path, module: bae_upset_targets.parameter(module, "WIDTH"))
-        segments = bae_upset_targets.group(found, bae_upset_targets.SEGMENT_MODULE,
-                                           bae_upset_targets.segment_detail)
+        registers, segments = bae_upset_targets.design_list(verilator, file_list, TOP)
     except bae_upset_targets.TargetError as error:
         raise NetlistError(f"RTL list: {error}") from None
     registers = {".".join(name): copies[0][1] for name, copies in registers.items()}
@@ -322,9 +317,10 @@ class Group:
         self.bank = 0
         self.first_item = 0
         self.item_width = 0
+        self.masks = []
 
 
-def compare(copies, registers, segments, build):
+def compare(copies, registers, segments):
     """Groups of three copies, checked against the RTL list. Returns the groups, those the list lacks and the errors."""
     groups = {}
     failures = []
@@ -356,24 +352,20 @@ def compare(copies, registers, segments, build):
                 failures.append(f"{copy.name}: no flop for bits {missing}")
             if extra:
                 failures.append(f"{copy.name}: flops for bits {extra} past its width of {width}")
-    for name, (bank, segment) in segments.items():
-        first_item = segment * build.items_per_segment
+    for name, segment in segments.items():
         group = groups.get(name)
         if group is None:
             failures.append(f"{name}: weight segment of the RTL list missing from the netlist")
             continue
-        group.bank = bank
-        group.first_item = first_item
+        group.bank = segment.bank
+        group.first_item = segment.first_item
+        group.item_width = segment.item_width
+        group.masks = segment.masks
         width = next(iter(group.copies.values())).width
-        group.item_width, rest = divmod(width, build.items_per_segment)
-        if rest or group.item_width < bae_model.WEIGHT_BITS:
-            failures.append(f"{name}: {width} bits do not hold {build.items_per_segment} items")
+        if width != len(segment.masks) * segment.item_width:
+            failures.append(f"{name}: {width} bits do not hold {len(segment.masks)} items of {segment.item_width}")
             continue
-        stored = set()
-        for slot in range(build.items_per_segment):
-            item = first_item + slot
-            if item < build.items:
-                stored |= {slot * group.item_width + bit for bit in range(build.item_bits(item))}
+        stored = segment.stored()
         for copy in group.copies.values():
             missing = sorted(stored - set(copy.flops))
             extra = sorted(set(copy.flops) - stored)
@@ -489,6 +481,7 @@ def verilator_targets(groups, source, state_name, forced=False):
              "",
              f"localparam int unsigned REGISTERS = {len(registers)};",
              f"localparam int unsigned SEGMENT_GROUPS = {len(segments)};",
+             f"localparam int unsigned SEGMENT_SLOTS = {len(segments[0].masks)};",
              f"localparam int unsigned REGISTER_BITS = {max(group.width for group in registers)};",
              "",
              "typedef logic [REGISTER_BITS-1:0] register_value_t;",
@@ -516,6 +509,11 @@ def verilator_targets(groups, source, state_name, forced=False):
     case_block(lines, "segment", [(index, [f"return {group.first_item};"]) for index, group in enumerate(segments)],
                "return 0;")
     lines += ["endfunction", ""]
+    lines += ["function automatic segment_value_t segment_mask(input int unsigned segment);"]
+    case_block(lines, "segment", [(index, ["return {" + ", ".join(f"{group.item_width}'h{mask:x}"
+                                                               for mask in reversed(group.masks)) + "};"])
+                                  for index, group in enumerate(segments)], "return '0;")
+    lines += ["endfunction", ""]
 
     # A segment value is an array of items, so copy bit k is bit k % ITEM_W of item k / ITEM_W
     copy_access(lines, "segment", "segment_value_t",
@@ -523,6 +521,8 @@ def verilator_targets(groups, source, state_name, forced=False):
                   [(bit, "value[{}][{}]".format(*divmod(bit, group.item_width)))
                    for bit in sorted(group.copies[number].flops)])
                  for index, group in enumerate(segments) for number in range(COPIES)], state_name, forced)
+    if not forced:
+        lines += bae_upset_targets.ACCESS_CLASS.split("\n")
     return "\n".join(lines)
 
 
@@ -696,9 +696,11 @@ def cell_units(modules):
 
 
 def main(arguments=None):
+    global TOP
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", help="synthesized netlist (1_2_yosys.v)")
-    parser.add_argument("--build", choices=list(bae_model.SHAPES), required=True)
+    parser.add_argument("--top", default=TOP, help="top module (bae_top or bae_classifier)")
+    parser.add_argument("--build", choices=list(bae_model.SHAPES), help="autoencoder build, needed for --icarus")
     parser.add_argument("--file-list", required=True, help="RTL file list to compare the copies with")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--flat", help="flattened netlist, checked for every flop state the include names")
@@ -714,13 +716,14 @@ def main(arguments=None):
     parser.add_argument("--icarus", help="write the include of the Icarus bench")
     parser.add_argument("--units", help="write the unit of every cell, for make power")
     options = parser.parse_args(arguments)
+    TOP = options.top
 
     try:
         modules = read_netlist(options.netlist)
         copies, others = find_copies(modules)
-        build = bae_model.Build(options.build)
+        build = bae_model.Build(options.build) if options.build else None
         registers, segments = rtl_list(options.file_list, options.verilator)
-        groups, extra, failures = compare(copies, registers, segments, build)
+        groups, extra, failures = compare(copies, registers, segments)
 
         segment_groups = sum(group.kind == "segment" for group in groups.values())
         print(f"bae_netlist: {len(copies)} copies in {len(groups)} groups ({segment_groups} weight segments), "
@@ -751,15 +754,23 @@ def main(arguments=None):
             top = modules[TOP]
             ports = {name: abs(top.ranges[name][0] - top.ranges[name][1]) + 1 if name in top.ranges else 1
                      for name in top.directions}
-            item_width = max(group.item_width for group in groups.values() if group.kind == "segment")
+            segments = [group for group in groups.values() if group.kind == "segment"]
+            item_width = max(group.item_width for group in segments)
             header, rest = verilator_targets(groups, source, cell_state, forced=True).split("\n", 1)
+            widths = []
+            if "lane_word_i" in ports:
+                widths.append(f"localparam int unsigned LANES = {ports['lane_word_i'] // 32};")
+            link = "link_word_o" if "link_word_o" in ports else "link_word_i"
+            widths.append(f"localparam int unsigned LINK_W = {ports[link]};")
+            if "decision_o" in ports:
+                widths.append(f"localparam int unsigned DECISION_W = {ports['decision_o']};")
             Path(options.icarus_targets).write_text("\n".join([
-                header, "",
-                f"localparam int unsigned LANES = {ports['lane_word_i'] // 32};",
-                f"localparam int unsigned LINK_W = {ports['link_word_o']};",
-                f"localparam int unsigned ITEMS_PER_SEGMENT = {build.items_per_segment};",
+                header, ""] + widths + [
+                f"localparam int unsigned ITEMS_PER_SEGMENT = {len(segments[0].masks)};",
                 f"typedef logic [{item_width - 1}:0] bae_item_t;", rest]) + "\n")
         if options.icarus:
+            if build is None:
+                raise NetlistError("--icarus needs --build")
             top = (flattened or modules)[TOP]
             ports = {name: abs(top.ranges[name][0] - top.ranges[name][1]) + 1 if name in top.ranges else 1
                      for name in top.directions}

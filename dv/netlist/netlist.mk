@@ -68,7 +68,7 @@ build/netlist-%/netlist.v: $$(NETLIST_$$*)
 	cp $< $@
 
 %/1_2_yosys.v:
-	@echo "no netlist at $@; run make synth first or name one with NETLIST_small or NETLIST_large"
+	@echo "no netlist at $@; run make synth first or name one with NETLIST_<build> or NETLIST_CLASSIFIER_<build>"
 	@exit 1
 
 build/netlist-%/flat.v: build/netlist-%/netlist.v dv/netlist/flatten.tcl dv/netlist/sg13g2_lgcp_1.v
@@ -133,9 +133,9 @@ build/netlist-%/icarus/bae_upset_targets.svh: build/netlist-%/netlist.v dv/netli
 	  --verilator $(VERILATOR) --icarus-targets $@ | tee $(@D)/copies.txt
 
 build/netlist-%/icarus/bae_netlist_upset_tb.vvp: build/netlist-%/netlist.v build/netlist-%/icarus/bae_upset_targets.svh \
-    dv/netlist/bae_netlist_upset_tb.sv
+    dv/netlist/bae_netlist_upset_tb.sv dv/netlist/bae_upset_replay.svh
 	@test -d "$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
-	$(IVERILOG) -g2012 -gno-specify -o $@ -s bae_netlist_upset_tb -I $(@D) dv/netlist/bae_netlist_upset_tb.sv $< \
+	$(IVERILOG) -g2012 -gno-specify -o $@ -s bae_netlist_upset_tb -I $(@D) -I dv/netlist dv/netlist/bae_netlist_upset_tb.sv $< \
 	  $(NETLIST_CELLS)/sg13g2_udp.v $(NETLIST_CELLS)/sg13g2_stdcell.v > $(@D)/build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(@D)/build.log | tail -n 40; exit 1; }
 
@@ -180,6 +180,8 @@ build/netlist-%/$(NETLIST_X_CASE)/result: build/netlist-%/x/bae_netlist_tb.vvp d
 	else echo fail > $@; echo "FAIL  netlist $* $(NETLIST_X_CASE)  (logs in $(@D))"; fi
 	@grep -h "^bae_netlist_tb" $(@D)/sim.log || true
 	@tail -n 3 $(@D)/model.log || true
+
+include dv/netlist/classifier.mk
 
 .PHONY: FORCE
 FORCE:

@@ -10,9 +10,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "netlist"))
 import bae_netlist  # noqa: E402
 
 
-def drivers(path):
+def drivers(path, top_name):
     """Cell and pin driving every net of the flat netlist, and the top's ports."""
-    top = bae_netlist.read_netlist(path)[bae_netlist.TOP]
+    bae_netlist.TOP = top_name
+    top = bae_netlist.read_netlist(path)[top_name]
     found = {}
     for cell in top.cells:
         for pin, text in cell.pins.items():
@@ -29,10 +30,11 @@ def main(arguments=None):
     parser.add_argument("netlist", help="the flat netlist that was simulated")
     parser.add_argument("output")
     parser.add_argument("--scope", default="bae_netlist_tb/dut")
+    parser.add_argument("--top", default=bae_netlist.TOP, help="module of the netlist's top")
     options = parser.parse_args(arguments)
 
     try:
-        found, ports = drivers(options.netlist)
+        found, ports = drivers(options.netlist, options.top)
     except bae_netlist.NetlistError as error:
         print(f"vcd_pins: error: {error}")
         return 1
