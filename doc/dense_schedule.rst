@@ -102,9 +102,9 @@ that a group works on, primed for frame *F* + 1.
      - 0'
      - 7
 
-The products of a row go through the first adder levels into a register (age 13 + *q*), through
-the rest of the tree into the row sum (age 14 + *q*), and then into the accumulator of the latent
-they belong to. Latent *k* of a half receives the sum of group *g* at age 14 + *k* + *g*, so its
+The products of a row go through the whole adder tree into a register in the cycle they are formed
+(age 13 + *q*), are held there for one more cycle as the row sum (age 14 + *q*), and then go into
+the accumulator of the latent they belong to. Latent *k* of a half receives the sum of group *g* at age 14 + *k* + *g*, so its
 accumulator takes one row sum per cycle for eight cycles, from groups 0 to 7 in turn. A rotating
 one-hot select, one line per phase, picks the row for each accumulator. The accumulator of latent *k*
 restarts when it takes group 0, at age 14 + *k*, and holds the complete sum in age 22 + *k*, when
@@ -158,10 +158,14 @@ frame at phase *S* mod 8. ``records[n]`` is the frame whose phase 0 was *n* slot
      - Age
      - Record
      - Bank fields read
+   * - Requantization of group *g* (conv layer)
+     - 10 + *g*
+     - ``records[1]``, ``records[2]`` for *g* ≥ 6
+     - Conv shift
    * - Activation register of group *g* (conv layer)
      - 11 + *g*, loaded once
-     - ``records[1]``, ``records[2]`` for *g* ≥ 5
-     - Conv shift
+     - None
+     - None
    * - Weights of position *q* ≤ 11
      - 12 + *q*
      - ``records[1]`` for *q* < 4, ``records[2]``
@@ -233,11 +237,11 @@ activations and always belong to the same frame, so they share their gate and th
    * - Activations of group *g*, per group
      - Age 11 + *g* of every frame slot, zeros for a frame that is not valid
      - The multiplicands of the group for eight cycles
-   * - First adder levels, per group
+   * - Row sums at issue, per group
      - A select line of the group is set and an activation of the group is nonzero
      - Zero if the group's live flag is clear
    * - Row sums, per group
-     - The group's first adder levels are live
+     - The group's row sums at issue are live
      - Zero for the accumulator if the group's live flag is clear
    * - Accumulators, per latent step
      - The step restarts or the row sum it takes is live
@@ -252,7 +256,7 @@ activations and always belong to the same frame, so they share their gate and th
      - Age 22 + *k* of every frame slot
      - The framer's assembly at age 30
 
-The gates of the first adder levels, the row sums and the accumulators open on a condition built
+The gates of the row sums at issue, the held row sums and the accumulators open on a condition built
 from voted controls and live flags: the group's select lines and nonzero flags, the group's issue
 live flag, and the step's restart line and the live flag of the row sum it takes. Every live flag therefore belongs to one frame in every cycle, and the
 accumulator of step *k* reads the flag of the group its rotation line selects.
@@ -307,7 +311,7 @@ stage needs one, its live flag. In the MAC array's dense side its gate opens on 
 from the lines above and from live flags, so it has no enable register of its own. The conv layer's
 pipeline groups keep theirs (``g_issue_gate[n].u_issue`` and ``u_tree``, each with
 ``g_enable.u_enable``), and the conv layer keeps ``u_issue_select``, ``g_slot[j].u_issue_operand``
-and ``u_result_bank`` as before.
+and ``u_result_bank``, which now holds the bank of the requantization at age 10 + *g*.
 
 Before this change the dense layer of the small build held 24 control bits and that of the large
 build 271. It now holds 22 and 44, and the conv layer one bit less, its result enable. A weight

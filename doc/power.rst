@@ -25,17 +25,20 @@ so a skipped register may keep a stale value without harm.
    * - Register
      - Loaded when
      - Read by the next stage as
-   * - Conv products, per clock gate
+   * - Conv sums, per clock gate
      - The frame is valid and a tap of the gate's slots has a nonzero activation
-     - The pair sums, or zero if the gate's live flag is clear
-   * - Conv adder tree
+     - The requantization, or zero if the gate's live flag is clear
+   * - Conv requantization
      - The frame is valid and an issue gate was live
-     - The tree sum, or zero for the requantization if the tree was skipped
-   * - Dense first adder levels, per activation group
+     - The activation register, or zero if the requantization was skipped
+   * - Conv activations, per activation group
+     - The group's phase, unless it holds zeros and would load zeros
+     - The dense multipliers for a frame slot
+   * - Dense row sums at issue, per activation group
      - A select line of the group is set and one of its P activations is nonzero
-     - The tree sum, or zero if the group's live flag is clear
-   * - Dense row sums, per activation group
-     - The group's first adder levels were loaded
+     - The held row sum, or zero if the group's live flag is clear
+   * - Dense held row sums, per activation group
+     - The group's row sums at issue were loaded
      - The accumulator input, or zero if the group's live flag is clear
    * - Dense accumulators, per latent step
      - The accumulator restarts or the row sum it takes is live
@@ -43,7 +46,7 @@ so a skipped register may keep a stale value without harm.
 
 The accumulator must load on every restart, because it may still hold the previous frame's sum.
 The results stay bit-exact and the latency does not change, because a skipped stage would only
-have loaded zeros. Assertions check that the products are zero in every skipped cycle.
+have loaded zeros. Assertions check that the sums are zero in every skipped cycle.
 
 The live flags are datapath state and are not triplicated. A flipped flag either drops one sum or
 lets one stale sum through, so it damages only the frame in flight, like any other upset in the
@@ -766,3 +769,656 @@ on this revision gives 8.22 mW on the netlist that placement starts from and 8.2
 netlist as synthesized, against 9.19 mW and 9.31 mW on the release 1.0 RTL (Results). The MAC
 array draws 5.69 mW, input capture 0.97 mW, the framer 0.49 mW and the sequencer 0.46 mW. The small
 build still misses its target of 8 mW, and the large build was not measured on this revision.
+
+Sums in the issue cycle
+=======================
+
+The conv layer used to register the products of each slot as five pair sums (75 flops a slot)
+and to add them up in the next cycle. These registers were clocked in nearly every cycle of a valid
+frame, because a slot is skipped only when all nine of its taps read zero. The layer now adds the
+whole tree in the cycle in which the products are formed and registers the 18-bit sum of each
+slot. The next cycle requantizes the sum into an 8-bit register, and the activation group loads
+from that register in the same cycle as before. A slot therefore holds 26 pipeline flops where it
+held 93. The requantization reads the conv shift one cycle earlier, at age 10 + *g*, still inside
+the bank-in-use window, and ``u_result_bank`` now decodes the bank of that stage.
+
+The dense rows of the large build did the same with their first two adder levels (48 flops a row).
+A row now adds all of its P products in the issue cycle and registers the 18-bit row sum, which is
+held for one more cycle as before, so the accumulators take it at the same age. The small build's
+rows have two products each and keep their registers.
+
+An activation group of the conv layer that holds zeros and would load zeros again is no longer
+clocked. The dense multipliers read the same values either way.
+
+The schedule, the stage controls, the clock gates and their enable registers are unchanged, and so
+are the results and the latency of 40 cycles. The issue stage of both layers now holds a
+multiplier and a whole adder tree, so its paths are longer than before. The conv and dense layers
+take the tree from one module, ``bae_adder_tree``, which adds neighbours pairwise as both layers
+did before.
+
+The table gives ``make power-small`` on the placement start before and after this change, each on
+its own ``make synth-small`` netlist with the activity of the Results section. The model checked
+both runs bit for bit over 1,100 frames, and the 1,098 frames with a good lane had a latency of 40
+cycles.
+
+.. list-table:: Sums in the issue cycle, small build, placement start (mW)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Unit
+     - Before
+     - Clock
+     - Data
+     - After
+     - Clock
+     - Data
+   * - MAC array
+     - 5.688
+     - 2.059
+     - 3.625
+     - 5.090
+     - 1.596
+     - 3.489
+   * - Input capture
+     - 0.969
+     - 0.599
+     - 0.370
+     - 0.969
+     - 0.599
+     - 0.370
+   * - Output framer
+     - 0.494
+     - 0.271
+     - 0.223
+     - 0.492
+     - 0.271
+     - 0.221
+   * - Sequencer
+     - 0.457
+     - 0.406
+     - 0.051
+     - 0.457
+     - 0.406
+     - 0.051
+   * - Weight store
+     - 0.294
+     - 0.251
+     - 0.036
+     - 0.298
+     - 0.251
+     - 0.041
+   * - Fast-command decoder
+     - 0.246
+     - 0.143
+     - 0.103
+     - 0.246
+     - 0.143
+     - 0.103
+   * - Reset synchronizers
+     - 0.050
+     - 0.050
+     - 0.000
+     - 0.050
+     - 0.050
+     - 0.000
+   * - I2C target
+     - 0.024
+     - 0.023
+     - 0.000
+     - 0.024
+     - 0.023
+     - 0.000
+   * - Whole block
+     - 8.220
+     - 3.800
+     - 4.408
+     - 7.625
+     - 3.338
+     - 4.275
+
+The small build now draws 7.625 mW at the placement start and meets its target of 8 mW. The MAC
+array saves 0.598 mW, 0.463 mW of it clock power. The placement start has 129 flops fewer outside
+the copies (1,505 against 1,634), and these flops draw 2.179 mW where they drew 2.736 mW. The
+data power of the array falls by 0.136 mW, because the pair sums no longer load in every cycle,
+although the tree now switches in the issue cycle.
+
+Both activities come from a netlist simulation without delays, so they count no glitches. The
+multipliers' glitches used to stop at the pair registers and now run on through the adder tree, so
+the data power of the tree in silicon will be higher than this figure. Only a run with timing
+annotated from layout can say by how much.
+
+Large build before the issue-cycle sums
+=======================================
+
+``make power-large`` was run on the RTL with the held activations and the input capture and
+framer changes, before the sums moved into the issue cycle. The model checked the run bit for bit,
+and the 1,098 frames with a good lane had a latency of 40 cycles. The large build draws 34.22 mW at
+the placement start, against 41.56 mW on the release 1.0 RTL and a target of 25 mW. The netlist as
+synthesized was still in OpenSTA when these figures were written.
+
+.. list-table:: Power per unit, large build, placement start, before the issue-cycle sums (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - MAC array
+     - 164,873
+     - 29.89
+     - 10.14
+     - 19.72
+   * - Input capture
+     - 5,371
+     - 2.38
+     - 1.59
+     - 0.79
+   * - Output framer
+     - 3,090
+     - 0.74
+     - 0.34
+     - 0.40
+   * - Sequencer
+     - 587
+     - 0.52
+     - 0.47
+     - 0.05
+   * - Weight store
+     - 251,021
+     - 0.37
+     - 0.26
+     - 0.05
+   * - Fast-command decoder
+     - 452
+     - 0.25
+     - 0.14
+     - 0.10
+   * - Reset synchronizers
+     - 32
+     - 0.05
+     - 0.05
+     - 0.00
+   * - I2C target
+     - 4,740
+     - 0.02
+     - 0.02
+     - 0.00
+   * - Total
+     - 430,166
+     - 34.22
+     - 13.01
+     - 21.12
+
+.. list-table:: Power per cell class, large build, placement start, before the issue-cycle sums (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - Logic
+     - 301,675
+     - 12.29
+     - 0.00
+     - 12.25
+   * - Flops outside the copies
+     - 6,040
+     - 12.69
+     - 10.21
+     - 2.48
+   * - Buffers and inverters
+     - 60,216
+     - 6.12
+     - 0.00
+     - 6.11
+   * - Flops of the triplicated copies
+     - 60,219
+     - 2.07
+     - 1.78
+     - 0.26
+   * - Clock gates
+     - 304
+     - 1.04
+     - 1.02
+     - 0.02
+   * - Total
+     - 430,166
+     - 34.22
+     - 13.01
+     - 21.12
+
+The held activations took the MAC array from 35.51 to 29.89 mW. The flops outside the copies
+still draw 12.69 mW, most of it clock power in the MAC array's pipeline, and the issue-cycle sums
+remove 1,187 of the large build's flops (``make synth-large``: 65,072 flops against 66,259). The
+large build was not measured with them, because its synthesis and each power run take over an
+hour on this machine.
+
+Trigger classifier
+==================
+
+The classifier has targets of its own, under 1 mW for the small build and under 2 mW for the large
+one at the typical corner. ``make power-classifier-small`` and ``make power-classifier-large``
+measure it the way the autoencoder is measured (Results). The netlist of ``make
+synth-classifier-<build>`` is flattened by OpenROAD as synthesized and at the placement start, each
+runs in Icarus on the PDK's cell models, the classifier model checks the run bit for bit, and
+OpenSTA reports the power of its activity window. The placement start decides the target. Both
+netlists have an ideal clock, so they leave out the clock tree of layout, and neither has extracted
+wires. ``make power`` runs both builds after those of the autoencoder, and
+``build/classifier/power-<build>/power.txt`` holds the reports. ``CLASSIFIER_NETLIST_small`` and
+``CLASSIFIER_NETLIST_large`` can name the netlist of another worktree.
+
+Stimulus
+--------
+
+On the chip the classifier reads the autoencoder's link, so it is measured on the stream that the
+autoencoder's model makes from the case ``power_shower``. The model takes the case's 1,100 frames
+and bank 0 weights, and random weights in bank 1 with calibration shifts of 0 to 3. Its register
+file takes a swap in cycle 4,400, as a write to ``CONTROL`` would commit it, so the first 548
+frames name bank 0 and the other 551 bank 1. The last frame is cut by the end of the case and is
+left out. Each classifier bank holds random trees whose node thresholds are drawn from the latents
+of the frames that name it, with a decision threshold that triggers about 30% of them. The
+testbench loads both banks into the tree copies before the first frame. Triggering is enabled by a
+``CONTROL`` write over I2C, which takes about 1,900 cycles at Fast-mode Plus. The classifier
+therefore leaves reset 2,048 cycles before the stream starts, and its window is the autoencoder's
+(8,000 cycles from cycle 400) moved by the same offset, cycles 2,448 to 10,447. The bus is idle in
+the window. The swap's own transfer is not on the classifier's bus, as in the integration bench
+(Classifier on the autoencoder's link, section Bench).
+
+Icarus cannot compile the classifier's testbench, so the scenario runs there first on the RTL,
+where the model checks it, and the netlist testbench
+(``dv/classifier/power/bae_classifier_netlist_tb.sv``) replays the port values of that run cycle by
+cycle on the netlist from an X start.
+It forces the trees into the tree copies in cycle 3. The model then checks the netlist's own trace,
+and a netlist that differs from it gives no figure. Units and cell classes are found as for the
+autoencoder.
+
+Results
+-------
+
+The figures *before* are of the RTL before the changes below, with the netlists of ``make
+synth-classifier-small`` and ``make synth-classifier-large`` of that RTL. The figures *after*
+are of this revision. In every run the model matched all 1,099 decisions of the netlist, each 5
+cycles after word 7, of which 332 triggered in the small build and 331 in the large one, and every
+net but ``clk_i`` took its activity from the run. Power is in mW, split into clock and data as for
+the autoencoder.
+
+.. list-table:: Totals, ``make power-classifier-small`` and ``make power-classifier-large`` (mW)
+   :header-rows: 1
+   :widths: 10 10 20 12 10 10 10 10
+
+   * - Build
+     - RTL
+     - Netlist
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Target
+   * - small
+     - before
+     - placement start
+     - 94,226
+     - 2.13
+     - 1.31
+     - 0.80
+     - 1
+   * - small
+     - before
+     - as synthesized
+     - 164,003
+     - 2.21
+     - 1.31
+     - 0.86
+     - 1
+   * - small
+     - after
+     - placement start
+     - 94,544
+     - 1.84
+     - 1.02
+     - 0.81
+     - 1
+   * - small
+     - after
+     - as synthesized
+     - 164,681
+     - 1.92
+     - 1.02
+     - 0.87
+     - 1
+   * - large
+     - before
+     - placement start
+     - 185,666
+     - 3.50
+     - 1.43
+     - 2.02
+     - 2
+   * - large
+     - before
+     - as synthesized
+     - 374,038
+     - 5.35
+     - 1.43
+     - 3.84
+     - 2
+
+Both builds miss their targets. The small build draws 1.84 mW after the changes against 1 mW.
+The large build drew 3.50 mW before them against 2 mW, and it was not synthesized or measured on
+this revision. The changes are in units of the same size in both builds, so they should save it
+about as much as the small build (0.29 mW). In the large build the placement start has 188,372
+cells fewer than the netlist as synthesized, most of them buffers of ABC, and draws 1.85 mW less.
+
+Budget per unit, small build
+----------------------------
+
+.. list-table:: Power per unit at the placement start, small build, this revision (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Tree evaluator
+     - 12,332
+     - 0.60
+     - 0.06
+     - 0.54
+     - 33%
+   * - Decision sequencer
+     - 957
+     - 0.39
+     - 0.36
+     - 0.03
+     - 21%
+   * - Link receiver
+     - 327
+     - 0.34
+     - 0.23
+     - 0.11
+     - 18%
+   * - Tree store
+     - 73,903
+     - 0.30
+     - 0.25
+     - 0.04
+     - 16%
+   * - Score unit
+     - 1,528
+     - 0.12
+     - 0.04
+     - 0.07
+     - 6%
+   * - I2C target and registers
+     - 5,479
+     - 0.07
+     - 0.06
+     - 0.01
+     - 4%
+   * - Reset synchronizer
+     - 18
+     - 0.03
+     - 0.03
+     - 0.00
+     - 1%
+   * - Total
+     - 94,544
+     - 1.84
+     - 1.02
+     - 0.81
+     - 100%
+
+Budget per unit, large build
+----------------------------
+
+.. list-table:: Power per unit at the placement start, large build, before the changes (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Tree evaluator
+     - 33,155
+     - 1.79
+     - 0.12
+     - 1.67
+     - 51%
+   * - Decision sequencer
+     - 606
+     - 0.55
+     - 0.53
+     - 0.02
+     - 16%
+   * - Link receiver
+     - 418
+     - 0.41
+     - 0.26
+     - 0.14
+     - 12%
+   * - Tree store
+     - 143,420
+     - 0.33
+     - 0.25
+     - 0.04
+     - 9%
+   * - I2C target and registers
+     - 5,399
+     - 0.20
+     - 0.19
+     - 0.01
+     - 6%
+   * - Score unit
+     - 2,650
+     - 0.20
+     - 0.06
+     - 0.13
+     - 6%
+   * - Reset synchronizer
+     - 18
+     - 0.03
+     - 0.03
+     - 0.00
+     - 1%
+   * - Total
+     - 185,666
+     - 3.50
+     - 1.43
+     - 2.02
+     - 100%
+
+Budget per cell class, small build
+----------------------------------
+
+.. list-table:: Power per cell class at the placement start, small build, this revision (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Flops of the triplicated copies
+     - 15,345
+     - 0.64
+     - 0.58
+     - 0.06
+     - 35%
+   * - Combinational logic
+     - 61,584
+     - 0.47
+     - 0.00
+     - 0.46
+     - 25%
+   * - Clock gates
+     - 216
+     - 0.28
+     - 0.27
+     - 0.01
+     - 15%
+   * - Flops outside the copies
+     - 279
+     - 0.23
+     - 0.17
+     - 0.06
+     - 13%
+   * - Buffers and inverters
+     - 13,084
+     - 0.22
+     - 0.00
+     - 0.22
+     - 12%
+   * - Tie cells
+     - 4,036
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0%
+   * - Total
+     - 94,544
+     - 1.84
+     - 1.02
+     - 0.81
+     - 100%
+
+Budget per cell class, large build
+----------------------------------
+
+.. list-table:: Power per cell class at the placement start, large build, before the changes (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10 12
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Share
+   * - Combinational logic
+     - 119,769
+     - 1.24
+     - 0.00
+     - 1.22
+     - 35%
+   * - Flops of the triplicated copies
+     - 29,553
+     - 0.98
+     - 0.90
+     - 0.06
+     - 28%
+   * - Buffers and inverters
+     - 28,909
+     - 0.63
+     - 0.00
+     - 0.62
+     - 18%
+   * - Flops outside the copies
+     - 495
+     - 0.39
+     - 0.27
+     - 0.11
+     - 11%
+   * - Clock gates
+     - 216
+     - 0.27
+     - 0.26
+     - 0.01
+     - 8%
+   * - Tie cells
+     - 6,724
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0%
+   * - Total
+     - 185,666
+     - 3.50
+     - 1.43
+     - 2.02
+     - 100%
+
+Changes
+-------
+
+Two changes of this revision cut the small build's power at the placement start from 2.13 to
+1.84 mW. Every decision stays bit-exact, the latency stays at 5 cycles after word 7, and every
+register that changed is still triplicated and corrected at the next edge after a flip.
+
+The decision sequencer's state (``u_state``, 51 bits) is now clocked on change. Its delay line
+moves in every cycle in which a token is in flight, so a frame of eight words changes it in five
+cycles and leaves it alone in three, even in back-to-back traffic. The sequencer drew 0.55 mW and
+draws 0.39 mW. Its recovery proof turns the copies' gates into enables, as it does for the
+receiver's word registers.
+
+The decision counters ``FRAMES`` and ``TRIGGERS`` shared one group clocked on change with their
+snapshots, so every decision clocked all 112 bits of each copy. Their lowest bytes now have a group
+of their own (``u_decision_counters``, 16 bits), and the upper bytes and snapshots another
+(``u_decision_high``, 96 bits), which is clocked only when a lowest byte wraps or is read. The
+register file drew 0.20 mW and draws 0.07 mW.
+
+.. list-table:: Power per unit at the placement start, small build, before and after (mW)
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Unit
+     - Before
+     - After
+   * - Tree evaluator
+     - 0.604
+     - 0.603
+   * - Decision sequencer
+     - 0.548
+     - 0.393
+   * - Link receiver
+     - 0.337
+     - 0.337
+   * - Tree store
+     - 0.304
+     - 0.300
+   * - I2C target and registers
+     - 0.200
+     - 0.069
+   * - Score unit
+     - 0.115
+     - 0.115
+   * - Reset synchronizer
+     - 0.025
+     - 0.025
+   * - Total
+     - 2.132
+     - 1.843
+
+Where the rest goes
+-------------------
+
+More than half of the small build's power after the changes is clock power, most of it in
+registers that reload while they change or in gates that take the clock in every cycle. The
+receiver's state (``u_control``, 13 bits) changes in every cycle of back-to-back frames, so its 39
+copy flops reload at every edge (0.17 mW). The sequencer still clocks its 153 copy flops in five
+cycles of eight (0.36 mW). The tree store's 180 copy gates take the clock in every cycle, although
+their segments are clocked only by a write or a repair (0.19 mW), and its scrub pointer counts in
+every cycle (0.07 mW).
+
+The data power is mostly the tree evaluator's (0.54 mW, and 1.67 mW in the large build). Every
+feature bit that changes reaches the feature multiplexers of all 112 nodes, whose selects are
+static, and the 4-input multiplexers (0.24 mW) and the buffers that fan the features out (0.17 mW)
+take most of it. Each feature bit changes at most once per frame, whether the receiver loads the
+frame word by word or all at once, so a single load of the features would not reduce this. The
+large build has twice the nodes and twice the features, and its evaluator alone draws 1.79 mW of
+the 2 mW target.
+
+The figures of single registers and cell types in this section were summed from OpenSTA's power
+per instance in the same ``make power-classifier-small`` run, grouped by instance path and cell
+type.

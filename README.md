@@ -33,9 +33,10 @@ exactly 5 cycles after the frame's last word (see Trigger classifier below).
 
 Release 1.0 of the autoencoder set the `VERSION` register to 0x10, and this revision still reads
 0x10. Since that release the MAC array, input capture and the output framer were changed to save
-power, and the trigger classifier was added. The autoencoder still misses its power targets, two
-units of the small build's layout are not complete, and the classifier has not been laid out or
-measured for power yet. Each miss is listed under known issues with its best figure.
+power, and the trigger classifier was added. The small autoencoder now meets its power target.
+The large autoencoder and both classifier builds still miss theirs, and the layouts of the weight
+store, the MAC array and the classifier did not finish routing. Each miss is listed under known
+issues with its best figure.
 
 ## Builds
 
@@ -126,21 +127,26 @@ make mutants     # one-line faults from dv/mutants/mutants.tsv against their tes
 make ci          # lint, elab, test, coverage, formal and mutants (.ci/run calls this)
 
 make synth       # OpenROAD flow synthesis and timing of both builds of both blocks
-make pnr         # layout of the small autoencoder, unit by unit, and a check of the flow's reports
-make netlist-test  # upset case and start from X on the synthesized netlists
-make power       # OpenSTA power at the typical corner from 1,000 shower-like frames
+make pnr         # layout of the small autoencoder unit by unit and of the classifier at 4 trees, and a check
+                 # of the flow's reports
+make netlist-test  # upset case and start from X on the synthesized netlists of both blocks
+make power       # OpenSTA power of both blocks at the typical corner from 1,000 shower-like frames
 make test-long   # the top-level runs too long for CI
 ```
 
 `make test-classifier` runs the classifier's cases alone. The tools are the ones of the IHP open
 flow image: Verilator 5.052, slang, Yosys with the slang front end, Icarus Verilog, Verible and
-Python 3 with NumPy.
+Python 3 with NumPy. `make power` and `make netlist-test` read the netlists of `make synth`, so
+synthesis runs first.
 
 ## Measured results
 
 Each figure names the make target that measured it, on the RTL of this revision unless its row
-says otherwise. Release 1.0 means the RTL of that release, before the power changes. The runs
-outside CI shared an 8-core machine with other work.
+says otherwise. Release 1.0 means the RTL of that release, before the power changes. "Before the
+issue-cycle sums" means the RTL of this revision's parent line before the conv and dense sums moved
+into the issue cycle (`doc/power.rst`, section Sums in the issue cycle), which is where the large
+build's power was last measured. The runs outside CI shared an 8-core machine with other work at
+a load of 15 to 35.
 
 ### Autoencoder
 
@@ -149,15 +155,16 @@ outside CI shared an 8-core machine with other work.
 | latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case, both builds, apart from the frames that the specification allows 41 while the latest lane is lost (Latency) | `make test` |
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every case, both builds, no known failure | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
-| upset tolerance, netlist | as for the RTL, on the synthesized copies | release 1.0 netlists. Small: 417 copies found, 232 flips over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 579 copies found, as many as the RTL has, 181 flips into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts. Not run on this revision | `make netlist-test NETLIST_BUILDS="small large"` |
-| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 8.22 mW (8.27 mW as synthesized), missed. Large: 41.56 mW on release 1.0, missed, not measured on this revision. Release 1.0 small: 9.19 mW | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup +8.17 ns; after buffering: setup +7.93 ns slow, hold -0.018 ns fast before layout (ideal clock) | `make synth` |
-| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | release 1.0: as synthesized setup -79.0 ns (unbuffered high-fanout nets); after buffering setup +3.54 ns slow, hold -0.064 ns fast before layout | `make synth` |
-| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large, release 1.0: 579 copies (60,987 flops) | `make synth` |
-| layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass on release 1.0 (table below). The MAC array and the weight store are not complete (known issues) | `make pnr` |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, as many as the RTL has, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts | `make netlist-test NETLIST_BUILDS="small large"` |
+| start from X, netlist | every control output known after reset | small: passes. Large: not run on this revision, because its Icarus build ran out of memory beside the other runs. It passed on release 1.0 | `make netlist-test` |
+| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 34.22 mW before the issue-cycle sums, missed, not measured on this revision. Release 1.0: 41.56 mW | `make power` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup +6.64 ns; after buffering: setup +6.57 ns slow, hold -0.024 ns fast before layout (ideal clock) | `make synth` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized setup -79.8 ns (unbuffered high-fanout nets); after buffering setup +2.29 ns slow, hold -0.024 ns fast before layout (ideal clock) | `make synth` |
+| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate. The copy check of `make synth-large` ran out of memory beside the other runs and was run again by hand on the same netlist | `make synth` |
+| layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass, the framer and input capture on this revision's RTL (table below). The MAC array and the weight store did not finish detailed routing (known issues) | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts | `make formal` |
-| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.7% of lines (683 of 714) and 97.2% of branches (246 of 253) over the unit and top-level runs of both builds; 117 of 117 cover points hit, none excluded | `make coverage` |
-| mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, and rows 5, 28, 34, 60 and 61 survive and are proved equivalent to the unchanged RTL with Yosys, so none is waived | `make mutants` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds; 117 of 117 cover points hit, none excluded | `make coverage` |
+| mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, and rows 5, 28, 34, 60 and 61 survive and are proved equivalent to the unchanged RTL with Yosys, so none is waived. Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
 ### Trigger classifier
 
@@ -167,90 +174,116 @@ outside CI shared an 8-core machine with other work.
 | throughput | one frame every 8 cycles, none lost | back-to-back frames at full rate, every frame decided | `make test-classifier` (case `back_to_back`) |
 | accuracy | every decision field bit-exact to the model | every field of every cycle matches the NumPy model in every case, both builds | `make test-classifier` |
 | upset tolerance, RTL | no wrong decision, every flip corrected within 64 cycles | one flip every 200 cycles into every protected group, 144 flips in shower traffic with an autoencoder swap (small build), and random and directed flips in both builds: every decision matches, `UPSETS` counts every flip, and every flip is corrected within its bound (one cycle in a register, 32 cycles in a tree copy) | `make test-classifier` (cases `upset_injection`, `random_mix_upsets`, `flips_in_flight`, `upset_last_word`) |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large, on the RTL before the sequencer and counter change below: 222 copies, 159 flips, 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
+| start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large, on the RTL before the change: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| timing, small build | 64 MHz at both corners after buffering | as synthesized setup +7.96 ns; after buffering setup +8.27 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
-| timing, large build | 64 MHz at both corners after buffering | as synthesized setup -59.6 ns (unbuffered high-fanout nets); after buffering setup +6.62 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
-| size | | small 164,003 cells (80,567 of them synthesis buffers), 15,624 flops; large 374,038 cells, 30,048 flops; 222 triplicated copies kept in both | `make synth` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.84 mW (1.91 mW as synthesized), missed. Large, on the RTL before the change: 3.50 mW (5.35 mW as synthesized), missed | `make power` |
+| timing, small build | 64 MHz at both corners after buffering | as synthesized setup +8.09 ns; after buffering setup +8.11 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
+| timing, large build | 64 MHz at both corners after buffering | on the RTL before the change: as synthesized setup -59.6 ns (unbuffered high-fanout nets); after buffering setup +6.62 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
+| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept. Large, on the RTL before the change: 374,038 cells, 30,048 flops, 222 copies | `make synth` |
+| layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 29,753 cells on the RTL before the sequencer and counter change. Routed globally without overflow with setup slack +0.25 ns at the slow corner, and detailed routing did not finish (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
-| coverage | 90% lines, 90% branches, every point hit | 96.4% of lines (403 of 418) and 93.9% of branches (123 of 131); 38 of 38 cover points hit | `make coverage` |
+| coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131); 38 of 38 cover points hit | `make coverage` |
 | mutants killed | 20 drawn, at most 2 waived in the table | 20 rows: 18 killed, row 56 proved equivalent, row 43 waived (known issues) | `make mutants` |
-| power, netlist upset test, layout | under 1 mW small, 2 mW large; as the autoencoder | not run yet (known issues) | |
+
+The change that the classifier's large build was not measured with clocks the decision sequencer's
+state only when it changes and gives the lowest bytes of the frame and trigger counters a group of
+their own (`doc/power.rst`, section Trigger classifier). The large build's synthesis takes over two
+hours on a loaded machine and was not repeated on this revision.
 
 ### CI
 
-`.ci/run` passes on this revision in 2,601 s (lint 16 s, elab 47 s, test 1,374 s, coverage 4 s,
-formal 164 s, mutants 996 s), on 8 cores while two layouts and a power run shared the machine at a
-load of 12 to 15. The previous landing's CI took 1,015 s on the same machine. The test step now
-holds 117 autoencoder runs and 36 classifier runs, the formal step 83 runs and the mutant step 50
-rows. The aim is about half an hour on 8 cores, and this run took longer under that load.
+`.ci/run` passes on this revision's tests in 5,701 s (lint 1,035 s, elab 343 s, test 3,307 s,
+coverage 6 s, formal 188 s, mutants 821 s) on 8 cores, while a large synthesis, two large power
+runs, three layouts and several netlist runs shared the machine at a load of 15 to 35. The
+previous landing's CI took 1,465 s on a quieter machine. The test step holds 146 autoencoder runs
+and 36 classifier runs, the formal step 83 runs and the mutant step 50 rows (43 killed, 6 proved
+equivalent, 1 waived). The aim is about half an hour on 8 cores. The run above started before the
+last change of the case `upset_injection`, which passes in both builds on its own.
 
 ### Synthesis by unit
 
-Cells, flops and area in um² of the small autoencoder on this revision, from `make synth`, which
-keeps the units as separate modules so ABC maps one unit at a time. The large build's figures are
-those of release 1.0 (the large build takes over an hour).
+Cells, flops and area in um² of the autoencoder on this revision, from `make synth`, which keeps
+the units as separate modules so ABC maps one unit at a time.
 
-| unit | small cells | small flops | small area | large cells (release 1.0) | large flops (release 1.0) |
-|---|---|---|---|---|---|
-| input capture | 1,763 | 466 | 38,446 | 5,293 | 1,429 |
-| sequencer | 621 | 111 | 10,055 | 717 | 129 |
-| weight store | 38,031 | 6,267 | 630,177 | 509,148 | 58,827 |
-| conv layer | 9,216 | 372 | 109,407 | 83,455 | 1,236 |
-| dense layer | 16,443 | 631 | 195,065 | 264,258 | 2,336 |
-| framer | 1,625 | 449 | 34,822 | 2,726 | 725 |
-| I2C target | 3,311 | 427 | 50,255 | 4,788 | 625 |
-| fast-command decoder | 474 | 75 | 7,441 | 474 | 75 |
-| reset synchronizers | 40 | 12 | 802 | 40 | 12 |
-| total | 71,529 | 8,810 | | 870,906 | 65,394 |
+| unit | small cells | small flops | small area | large cells | large flops | large area |
+|---|---|---|---|---|---|---|
+| input capture | 1,773 | 466 | 38,901 | 5,273 | 1,360 | 113,122 |
+| sequencer | 621 | 111 | 10,055 | 714 | 129 | 11,661 |
+| weight store | 38,370 | 6,267 | 623,039 | 501,964 | 58,827 | 7,309,780 |
+| conv layer | 9,364 | 243 | 103,384 | 85,507 | 1,282 | 796,299 |
+| dense layer | 14,962 | 631 | 181,432 | 224,507 | 2,057 | 2,015,432 |
+| framer | 1,657 | 449 | 35,069 | 2,410 | 705 | 53,709 |
+| I2C target | 3,311 | 427 | 50,255 | 4,742 | 625 | 72,271 |
+| fast-command decoder | 474 | 75 | 7,441 | 474 | 75 | 7,441 |
+| reset synchronizers | 40 | 12 | 802 | 40 | 12 | 802 |
+| total | 70,577 | 8,681 | | 825,638 | 65,072 | |
 
-Buffers are 17,339 of the small build's cells. "After buffering" is the netlist timed again after
-OpenROAD's `repair_design -pre_placement` has buffered the high-fanout nets, with wires from the
-library's wire-load model, an ideal clock and no hold repair, as the flow does before it times a
-placed design. Recovery and removal on the resets are left to layout.
+Buffers are 17,144 of the small build's cells and 439,731 of the large build's. "After buffering"
+is the netlist timed again after OpenROAD's `repair_design -pre_placement` has buffered the
+high-fanout nets, with wires from the library's wire-load model, an ideal clock and no hold
+repair, as the flow does before it times a placed design. Recovery and removal on the resets are
+left to layout. The conv and dense sums of the issue cycle took the large build's setup slack
+after buffering from +3.85 ns to +2.29 ns and the small build's from +7.93 ns to +6.57 ns.
 
 ### Layout by unit
 
 The small autoencoder's netlist has over 40,000 cells, so `make pnr` lays it out unit by unit,
 each unit with the block's SDC. A unit port between two units has 30% of the period as the budget
 of the neighbouring unit. The exceptions are the resets, which come from the synchronizer's voter
-and take its own clock-to-output, and the weight store's readback, which takes the I2C target's
-own delays. Both are explained in `syn/constraint.sdc`. Figures in ns.
+and take its own clock-to-output, the weight store's readback, which takes the I2C target's own
+delays, and the classifier's link tap, which takes the framer's own output delay. Each is
+explained in `syn/constraint.sdc`. The classifier is laid out whole with the small build's
+features and schedule and 4 trees (`PNR_CLASSIFIER_TREES`). Figures in ns. "This" in the last
+column means the unit's RTL of this revision. The units marked release 1.0 have not changed since
+that release.
 
 | unit | cells | routed, DRC | slow setup | slow hold | fast setup | fast hold | result | revision |
 |---|---|---|---|---|---|---|---|---|
 | reset synchronizers | 22 | yes, 0 | +9.88 | +0.21 | +10.24 | +0.19 | pass | release 1.0 |
 | fast-command decoder | 459 | yes, 0 | +8.00 | +0.41 | +9.55 | +0.18 | pass | release 1.0 |
 | sequencer | 584 | yes, 0 | +3.80 | +0.28 | +5.10 | +0.18 | pass | release 1.0 |
-| framer | 2,552 | yes, 0 | +5.84 | +0.26 | +8.78 | +0.17 | pass | release 1.0 (changed since) |
+| framer | 2,472 | yes, 0 | +5.06 | +0.28 | +8.46 | +0.14 | pass | this |
 | I2C target | 3,030 | yes, 0 | +4.75 | +0.34 | +5.47 | +0.18 | pass | release 1.0 |
-| input capture | 2,604 | yes, 0 | +4.77 | +0.31 | +5.46 | +0.19 | pass | release 1.0 (changed since) |
-| MAC array | | not complete | +0.93 after global routing | | | | miss | this |
-| weight store | | not complete | -0.08 after global routing | | | | miss | this |
+| input capture | 2,500 | yes, 0 | +4.77 | +0.35 | +5.46 | +0.21 | pass | this |
+| MAC array | 26,089 | not complete | +1.33 | +0.56 | +6.98 | +0.21 | miss | before the issue-cycle sums |
+| weight store | 33,151 | not complete | +0.03 | +0.65 | +3.52 | +0.21 | miss | before the store access module |
+| classifier, 4 trees | 29,753 | not complete | +0.25 | +0.66 | +7.75 | +0.21 | miss | before the sequencer and counter change |
 
-The MAC array and the weight store are placed at 25% utilization and 35% placement density
-(`syn/config.mk`), the other units at 40% and the platform's density, and the reset synchronizers
-and the fast-command decoder on a die of 160 um.
+The slacks of the three incomplete layouts are from global routing. Their detailed routing was
+stopped for time in its second iteration (known issues). The MAC array,
+the weight store and the classifier are placed at 25% utilization and 35% placement density and
+reserve 40% of every routing layer in global routing (`syn/config.mk`), the other units at 40%
+utilization and the platform's density. The reset synchronizers and the fast-command decoder sit
+on a die of 160 um, and every other core keeps 20 um from the die edge, so that port wires clear
+the power ring's via stacks.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Power misses both targets. The small build draws 8.22 mW on the netlist that placement starts from, against 8 mW. The large build has not been measured on this revision. | One attempt since release 1.0, measured on the small build by `make power`: the framer's output register loaded once per frame, input capture's stage groups merged and its lane state clocked on change (9.31 to 8.33 mW on the release netlist), and the dense layer's held activations (9.31 to 9.19 mW alone). The figure of 8.22 mW is the placement-start netlist of both changes together, against 8.27 mW on the netlist as synthesized. Most of what remains is datapath flops clocked in every cycle (2.7 mW), the MAC array's logic and buffers, and the copies of the sequencer and stage controls. The large build drew 41.56 mW on release 1.0 at the placement start, 35.5 mW of it in the MAC array, and its run takes over an hour per netlist, so it was not repeated. Its 192 dense multipliers should gain more from the held activations than the small build's 16. |
-| The MAC array's layout is not complete. | Two attempts, both placed at 25% utilization. The first, on the release 1.0 MAC array at the platform's placement density of 65%, routed globally without overflow but had 8,927 detailed routing violations at 30% of the router's first iteration and was stopped. The second, on this revision's MAC array at 35% density, routed globally without overflow with setup slack +0.93 ns, and its detailed router went from 26,312 violations after the first iteration to 14,591 and 13,644 after the next two, nearly all spacing and shorts on Metal2, with 1.4 m of wire almost all on Metal2 and Metal3. It was still routing when this revision was committed. The next step is fewer wires into the array, for example a per-layer bank select in the store, which halves the weight wiring. |
-| The weight store's layout is not complete. | Two attempts on the store's RTL of this revision (unchanged in logic since release 1.0). The release's recovery miss came from the SDC, which gave the store's `rst_ni` the chip reset's 5.0 ns input delay. It now takes the synchronizer's own 0.92 ns (1.0 ns), and recovery has +8.46 ns after global routing. The readback path then missed by 0.08 ns with 30% of the period on each side, and the readback ports now take the I2C target's own delays. In the second attempt, at 35% density, the worst path after global routing is the `upset_o` output at its 30% budget, -0.08 ns. The first attempt had 10,418 detailed routing violations at 40% of the first iteration and was stopped, and the second, at 35% density, had 19,899 at 80% of it and was still routing when this revision was committed, so the lower density did not help the store. |
-| The framer and input capture changed after their layouts passed. | Their layouts in the table are from release 1.0 and were not repeated on this revision. |
-| Fast-corner hold slack is -0.018 ns in the small build after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack was +0.17 ns. |
-| The large build is not laid out, and its synthesis and netlist figures are from release 1.0. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. `make synth` of the large build takes over an hour and was not repeated on this revision. |
-| The netlist upset tests have not been run on netlists of this revision. | Both pass on the release 1.0 netlists. The large build's test is a replay in Icarus of the RTL run's inputs and flips, because Icarus cannot compile the top-level testbench and Verilator's front end does not finish on the large netlist (`dv/README.rst`). |
-| The classifier has no power figure, no netlist upset test and no layout yet. | They follow in later work. Its synthesized small build has 164,003 cells, over the 40,000 above which the flow lays a block out by unit, and the tree store is about 88% of them. |
-| `make synth` takes over an hour for the large autoencoder, and `make power` over an hour per netlist for it. | Most of synthesis is ABC mapping the weight store. Most of the power run is Icarus simulating 450,000 to 870,000 cells. |
+| The large autoencoder misses its power target of 25 mW. It draws 34.22 mW at the placement start on the RTL before the issue-cycle sums, against 41.56 mW on release 1.0. | Two attempts since the large build was first measured. The first (held activations in the dense layer, the framer's output register loaded once per frame, input capture's stage groups merged) is the RTL that the figure measures. The second moved the conv and dense sums into the issue cycle, which took the small build from 8.22 to 7.62 mW, and was not measured in the large build, because its synthesis and each power run take over an hour on this machine. The large build's power is mostly the MAC array's, in its adder trees, weight multiplexers and pipeline flops (`doc/power.rst`). |
+| The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
+| The MAC array's layout is not complete. | Three attempts. The third, on the RTL before the issue-cycle sums, reserves 40% of every routing layer in global routing (the platform's script reserved 5%, which left the earlier attempts with thousands of Metal2 shorts). It routed globally without overflow with setup slack +1.33 ns, but its detailed router had 17,643 violations after the first iteration and 15,261 at half of the second, mostly Metal2 spacing and shorts, when it was stopped for time, and Metal4 and Metal5 still carried little wire. Fewer wires into the array (a bank select in the store) is the next step. |
+| The weight store's layout is not complete. | Three attempts. The third, with 40% reserved in global routing, routed globally without overflow with setup slack +0.03 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 21,773 violations after the first iteration, with 0.33 m of its 2.29 m of wire on Metal4 and Metal5, and 10,337 at 90% of the second when it was stopped for time. If the `upset_o` path fails after routing, it must be registered in the RTL. The run predates the store access module, which was proved equivalent to the code it replaced. |
+| The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
+| The classifier misses both power targets. Small: 1.84 mW against 1 mW. Large: 3.50 mW against 2 mW, on the RTL before the sequencer and counter change. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build). The tree evaluator draws 0.60 mW of what remains, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
+| The classifier's large build has not been synthesized, measured or tested as a netlist on this revision. | Its synthesis took over two hours on the loaded machine. Its figures are from the RTL before the sequencer and counter change. |
+| Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
+| The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
+| The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
+| The large autoencoder's start-from-X check was not run on this revision. | Its Icarus build of the 825,638-cell netlist ran out of memory beside the other runs. It passed on release 1.0. `make synth-large`'s own copy check ran out of memory too and was run again by hand on the same netlist (390 copies, as many as the RTL has). |
+| `make synth` takes over an hour for the large autoencoder and over two hours for the large classifier, and `make power` over an hour per netlist for the large autoencoder. | Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 450,000 to 830,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
-| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. `small/frame_counter_wrap` passes on this revision, and `large/i2c_bank_load_fmplus` was last run on release 1.0. |
+| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this revision. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the row was kept as drawn. |
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
+| No proof covers the conv and dense layers. | The proofs treat the MAC array as a black box. The layers are checked by the MAC unit bench, the top-level cases and their assertions. |
+| The classifier's large recovery proof takes longer since the sequencer's state is clocked on change. | It took 110 s where it took 50 s under the same load, and 287 s under a heavier one, near its time limit of 300 s, which counts as a failure. A slower machine may need a longer limit. |
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. The classifier's `TRIGGERS` upper bytes and byte 3 of `FRAMES` are never non-zero in CI. |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
-| `.ci/run` took 2,601 s on 8 cores, over the aim of about half an hour. | The run shared the machine with two layouts and a power run at a load of 12 to 15, and the classifier added 36 test runs, 45 formal runs and 20 mutant rows. It was not timed on an idle machine. On a 2-core machine it would come near the 120-minute limit, so the test and mutant steps need trimming before the machine shrinks. |
+| The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
+| `.ci/run` took 5,701 s on 8 cores under a load of 15 to 35, over the aim of about half an hour. | Lint and elaboration alone took 23 minutes, against about one on an idle machine, because the layout and synthesis runs beside it had a higher priority. The test step grew by 29 datapath runs. It was not timed on an idle machine, and on a 2-core machine it would come near the 120-minute limit, so the test and mutant steps need trimming before the machine shrinks. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
