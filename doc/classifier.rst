@@ -579,6 +579,37 @@ arbitrary state, every frame whose start of frame is at the port in cycle 0 or l
 after reset in its *S* + 12. Decisions in cycles 0 to 11 may come from the arbitrary state, and none
 after that. An arbitrary latest bank only changes which writes are refused until the next good frame.
 
+Targets
+=======
+
+The classifier must meet the figures below in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Figure
+   * - Clock
+     - 64 MHz, with no negative setup slack at the slow corner and no negative hold slack at the
+       fast corner
+   * - Throughput
+     - One frame every 8 cycles with no gaps, no frame lost
+   * - Latency
+     - Exactly ``LATENCY`` cycles (at most 8) from word 7, for every frame, cut frames and frames
+       after reset included
+   * - Accuracy
+     - Every decision field bit-exact to the model
+   * - Upset tolerance
+     - With one flip every 200 cycles into the triplicated flops, no wrong decision, and every
+       flip corrected within 64 cycles. The same holds on the synthesized netlist.
+   * - Power
+     - Under 2 mW in the large build and 1 mW in the small build, from OpenSTA at the typical
+       corner with the activity of 1,000 frames of the autoencoder's shower-like latent stream
+   * - Layout
+     - The stock OpenROAD flow, whole if under 40,000 cells and otherwise by unit, with every net
+       routed, no router DRC violation and no negative slack at the slow and fast corners
+
 Unit interfaces
 ===============
 

@@ -3,23 +3,19 @@ Dense schedule
 ==============
 
 The dense layer multiplies the ``CONV_OUTPUTS`` activations of a frame with the weights of every
-latent. It used to form an outer product: in each cycle the P activations of one conv cycle met
-the weights of all latents, so every live multiplier saw both of its operands change in every
-cycle. The conv layer works the other way round. It holds its activations for a whole frame and
-steps only its weights.
+latent. Like the conv layer, it holds its activations for a whole frame slot and steps only its
+weights, so a multiplier changes one operand per cycle instead of two. Activation group *g* (the P
+conv outputs of conv cycle *g*, *g* = 0 to 7) is loaded into a register of its own when it leaves
+the conv layer and held there for eight cycles, one frame slot. The P multipliers of a group each
+keep their activation and step through the eight latents of a half, one latent per cycle. The large
+build has two halves (latents 0 to 7 and 8 to 15) and so two sets of P multipliers per group, the
+small build one. A multiplier whose activation is zero stays still for the whole frame. The large
+build keeps 192 (small: 16) multipliers and the same number of P-input adder trees, one per group
+and half, which we call a *row*.
 
-The dense layer now does the same. Activation group *g* (the P conv outputs of conv cycle *g*, *g*
-= 0 to 7) is loaded into a register of its own when it leaves the conv layer and held there for
-eight cycles, one frame slot. The P multipliers of a group each keep their activation and step
-through the eight latents of a half, one latent per cycle. The large build has two halves (latents
-0 to 7 and 8 to 15) and so two sets of P multipliers per group, the small build one. A multiplier
-whose activation is zero stays still for the whole frame. The large build keeps 192 (small: 16)
-multipliers and the same number of P-input adder trees, one per group and half, which we call a
-*row*.
-
-Nothing changes at the ports, in the registers or in the results. Only the cycles inside the MAC
-array in which a latent is computed move, and the output framer assembles the frame 7 cycles later
-and keeps it for a shorter time in its buffer, so the latency stays exactly 40 cycles.
+The schedule is invisible at the ports and in the registers. The output framer assembles the
+frame at age 30, when every latent is held, and keeps it in its buffer until the send decision, so
+the latency is exactly 40 cycles.
 
 Schedule
 ========
@@ -104,44 +100,38 @@ that a group works on, primed for frame *F* + 1.
 
 The products of a row go through the whole adder tree into a register in the cycle they are formed
 (age 13 + *q*), are held there for one more cycle as the row sum (age 14 + *q*), and then go into
-the accumulator of the latent they belong to. Latent *k* of a half receives the sum of group *g* at age 14 + *k* + *g*, so its
-accumulator takes one row sum per cycle for eight cycles, from groups 0 to 7 in turn. A rotating
-one-hot select, one line per phase, picks the row for each accumulator. The accumulator of latent *k*
-restarts when it takes group 0, at age 14 + *k*, and holds the complete sum in age 22 + *k*, when
-it is rounded and loaded into the latent register. Latent *k* is therefore ready at age 23 + *k*,
-and latent 7 at age 30, 7 cycles later than before.
+the accumulator of the latent they belong to. Latent *k* of a half receives the sum of group *g*
+at age 14 + *k* + *g*, so its accumulator takes one row sum per cycle for eight cycles, from groups
+0 to 7 in turn. A rotating one-hot select, one line per phase, picks the row for each accumulator.
+The accumulator of latent *k* restarts when it takes group 0, at age 14 + *k*, and holds the
+complete sum in age 22 + *k*, when it is rounded and loaded into the latent register. Latent *k*
+is therefore ready at age 23 + *k*, and latent 7 at age 30.
 
 The latent register of latent *k* holds from age 23 + *k* to age 30 + *k*, so age 30 is the one
 cycle in which every latent of the frame is held. The framer assembles the frame in that cycle.
 
 .. list-table:: Schedule constants
    :header-rows: 1
-   :widths: 30 15 15 40
+   :widths: 30 15 55
 
    * - Constant
-     - Before
-     - Now
+     - Age
      - Meaning
    * - ``DENSE_ISSUE_START``
-     - 12
      - 12
      - Step 0 of group 0
    * - ``DENSE_ACC_START``
      - 15
-     - 15
      - First accumulated value of latent 0
    * - ``LATENT_READY``
-     - 23
      - 30
      - Every latent of the frame held
    * - ``FRAME_READY``
-     - 24
      - 31
      - One cycle after the framer's assembly
    * - ``IN_USE_CYCLES``
      - 24
-     - 24
-     - Bank in use from phase 0, unchanged
+     - Cycles a bank stays in use from a frame's phase 0
 
 Frame records and banks
 =======================
@@ -209,8 +199,7 @@ steps 5 to 7) and latents 2 to 7 work after that window. At age 23, in the last 
 window, the dense layer therefore copies the six weight sets those positions need (P weights per
 half each) into the late weight register, and at age 21 it copies the dense shift into the latent
 shift register. No stage reads a bank after age 23, so a write to the old bank that is accepted 16
-cycles after a swap's phase 0 cannot reach the last frame of the old bank. ``IN_USE_CYCLES`` and
-the refused writes stay as they were.
+cycles after a swap's phase 0 cannot reach the last frame of the old bank.
 
 Zero skip
 =========
@@ -221,11 +210,11 @@ so it gets a zero weight and its weight multiplexer stays still as well, and bot
 hold for the whole frame. A position without a valid frame selects no weight, which
 zeroes every product of that group.
 
-The skip of the pipeline registers works as before, but every gate and live flag now serves one
-group of rows or one latent step. The frame boundary moves through the groups, so in most cycles
-some groups hold frame *F* and the others frame *F* + 1, and a gate or flag shared between groups
-would hold two frames at once. The two rows of a group in the large build multiply the same
-activations and always belong to the same frame, so they share their gate and their flag.
+Every gate and live flag of the pipeline registers serves one group of rows or one latent step. The
+frame boundary moves through the groups, so in most cycles some groups hold frame *F* and the others
+frame *F* + 1, and a gate or flag shared between groups would hold two frames at once. The two rows
+of a group in the large build multiply the same activations and always belong to the same frame, so
+they share their gate and their flag.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +247,9 @@ activations and always belong to the same frame, so they share their gate and th
 
 The gates of the row sums at issue, the held row sums and the accumulators open on a condition built
 from voted controls and live flags: the group's select lines and nonzero flags, the group's issue
-live flag, and the step's restart line and the live flag of the row sum it takes. Every live flag therefore belongs to one frame in every cycle, and the
-accumulator of step *k* reads the flag of the group its rotation line selects.
+live flag, and the step's restart line and the live flag of the row sum it takes. Every live flag
+therefore belongs to one frame in every cycle, and the accumulator of step *k* reads the flag of
+the group its rotation line selects.
 
 A restart always loads the accumulator, because it still holds the previous frame's sum, also when
 no frame is valid. A latent of a frame that is not valid is loaded with whatever its accumulator
@@ -311,12 +301,11 @@ stage needs one, its live flag. In the MAC array's dense side its gate opens on 
 from the lines above and from live flags, so it has no enable register of its own. The conv layer's
 pipeline groups keep theirs (``g_issue_gate[n].u_issue`` and ``u_tree``, each with
 ``g_enable.u_enable``), and the conv layer keeps ``u_issue_select``, ``g_slot[j].u_issue_operand``
-and ``u_result_bank``, which now holds the bank of the requantization at age 10 + *g*.
+and ``u_result_bank``, which holds the bank of the requantization at age 10 + *g*.
 
-Before this change the dense layer of the small build held 24 control bits and that of the large
-build 271. It now holds 22 and 44, and the conv layer one bit less, its result enable. A weight
-multiplexer line is now an AND gate that drives the multiplexers of its row, 12 / 72 loads, where a
-voted register bit drove them before. The groups reload in every cycle.
+The dense layer holds 22 control bits in the small build and 44 in the large build. A weight
+multiplexer line is an AND gate that drives the multiplexers of its row (12 / 72 loads). The groups
+reload in every cycle.
 
 Latency
 =======
@@ -326,61 +315,50 @@ age 5.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 15 20
+   :widths: 60 20 20
 
    * - Step
      - Age
      - Cycle
-     - Before
    * - Word 7 in the aligned register
      - 7
-     - *T* + 2
      - *T* + 2
    * - Operands loaded
      - 9
      - *T* + 4
-     - *T* + 4
    * - Group 7 issued in the conv layer
      - 16
-     - *T* + 11
      - *T* + 11
    * - Activations of group 7 held
      - 19
      - *T* + 14
-     - *T* + 14
    * - Last dense product (group 7, latent 7)
      - 26
      - *T* + 21
-     - *T* + 14
    * - Last row sum
      - 28
      - *T* + 23
-     - *T* + 16
    * - Last accumulator complete
      - 29
      - *T* + 24
-     - *T* + 17
    * - Every latent held, frame assembled
      - 30
      - *T* + 25
-     - *T* + 18
    * - Send decision
      - 44
-     - *T* + 39
      - *T* + 39
    * - First output word
      - 45
      - *T* + 40
-     - *T* + 40
 
-The frame now waits 14 cycles in the framer's buffer, where it waited 21.
+The frame waits 14 cycles in the framer's buffer.
 
 Framer
 ======
 
-The framer takes the stage constants from ``bae_pkg`` as before, so its assembly moves to age 30
+The framer takes the stage constants from ``bae_pkg``, so its assembly is at age 30
 (``FRAME_READY`` - 1) and reads the bank and frame-zero flag of ``records[3]``. Two of its rules
-depend on the gap between capture, assembly and send, and both change.
+depend on the gap between capture, assembly and send.
 
 Lane-error flag
    Input capture holds the frame's lane-error flag from age 9 to 16, and the framer's flag flop
@@ -394,27 +372,27 @@ Buffer entry at the send decision
    the pointer names in its assembly cycle. Between the assembly at age 30 and the send decision at
    age 44 the pointer moves twice (``SEND_LAG``, the number of assembly slots from age 30 up to age
    43), so the send decision loads the entry two behind the pointer, which is the one written at
-   age 30. Before this change the lag was three, the whole buffer, and the pointer itself named the
-   entry. Three entries stay, although two would now do.
+   age 30. The buffer keeps three entries, although two would do.
 
 
 RESYNC, re-phase and fast RESET
 ===============================
 
 At a RESYNC effect and at a re-phase the view shows no valid record for the frames in flight. Every
-position then selects no weight, so the groups of those frames multiply by zero, and no issue,
-tree, late weight or shift register loads for them. Their latent registers are loaded with
-whatever the accumulators hold, and the framer drops those frames as before. Some activation registers still hold the
-dropped frame's values until their group is loaded again, but with no weight selected they only
-keep their multipliers still. The accumulators keep their partial sums until the restart of the
-next valid frame, which always loads.
+position then selects no weight, so the groups of those frames multiply by zero, and no issue, tree,
+late weight or shift register loads for them. Their latent registers are loaded with whatever the
+accumulators hold, and the framer drops those frames. Some activation registers still hold the
+dropped frame's values until their group is loaded again, but with no weight selected they only keep
+their multipliers still. The accumulators keep their partial sums until the restart of the next
+valid frame, which always loads.
 
 A re-phase moves the phase, and with it the position lines and the rotation, in the same cycle as
 the records, so the frame that starts at the re-phase begins every stage at step 0 and has no
 earlier frame to mix with. After a RESYNC the first frame starts at the next marker.
 
 A fast RESET clears every group to the decode of the reset view: phase 0 and no valid record, so no
-select line and no copy load is set. The phase groups come out of reset on the line of phase 0. The datapath registers are cleared by the same reset.
+select line and no copy load is set. The phase groups come out of reset on the line of phase 0.
+The datapath registers are cleared by the same reset.
 
 Bank swap
 =========
@@ -430,8 +408,8 @@ Upsets
 
 Both kinds of group are triplicated and reloaded every cycle from the decode of the sequencer's
 next view, so a flipped copy is outvoted in the cycle it is wrong and overwritten at the next edge,
-and the mismatch counts in ``UPSETS``. The AND gates behind the voters hold no state. An illegal sequencer encoding behaves as the Stage control
-document describes.
+and the mismatch counts in ``UPSETS``. The AND gates behind the voters hold no state. An illegal
+sequencer encoding behaves as the Stage control document describes.
 
 The activation registers, the late weight register and the latent shift register are datapath.
 Each holds values of one frame only and is loaded again for the next, so an upset in one of them
@@ -454,6 +432,6 @@ records of the frames in flight, a reset hits traffic, and single copies of ever
 flipped. It also flips live flags, forces a missed or an extra edge on the gates of one group or
 step at ages 20 to 26, and flips bits of the late weight and latent shift copies while they are
 read, and then requires that at most one frame differs from the model and every later frame is
-exact. The top-level cases check the link output against the model as before, and the cases
-``lane_error_flag``, ``lane_error_hold``, ``buffer_order`` and ``frame_order_resync`` cover the
-framer's side.
+exact. The top-level cases check the link output against the model, and the cases
+``lane_error_flag``, ``lane_error_hold``, ``buffer_order`` and ``frame_order_resync`` aim at the
+framer's lane-error flag and buffer order.

@@ -95,7 +95,7 @@ Ports
    * - ``sda_oe_o``
      - out
      - 1
-     - I2C data pull-down. 1 pulls SDA low; 0 releases it.
+     - I2C data pull-down. 1 pulls SDA low and 0 releases it.
    * - ``i2c_address_i``
      - in
      - 7
@@ -791,3 +791,36 @@ copies of dense weights and of ``DENSE_SHIFT`` that the MAC array takes from the
 and reloads for the next, while the banks themselves stay triplicated and scrubbed. An upset in the
 datapath corrupts at most the frame that passes through the flop, and the following frames are
 correct.
+
+Targets
+=======
+
+The block must meet the figures below in both builds. Each one is measured by a make target that
+the README names beside its result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Figure
+   * - Clock
+     - 64 MHz, with no negative setup slack at the slow corner and no negative hold slack at the
+       fast corner
+   * - Throughput
+     - One frame every 8 cycles with no gaps, no frame lost
+   * - Latency
+     - Exactly 40 cycles from a frame's last input word to its first output word, at full rate
+       (section Latency gives the one exception)
+   * - Accuracy
+     - Every output bit bit-exact to the model on every frame
+   * - Upset tolerance
+     - With one random flip every 200 cycles into the triplicated flops, no corrupted output
+       frame, and every flip corrected within 64 cycles. The same holds on the synthesized netlist.
+   * - Power
+     - Under 25 mW in the large build and 8 mW in the small build, from OpenSTA at the typical
+       corner with the activity of 1,000 frames of shower-like input
+   * - Layout
+     - The stock OpenROAD flow, whole if under 40,000 cells and otherwise at reduced size or unit
+       by unit, with every net routed, no router DRC violation and no negative setup or hold
+       slack at the slow and fast corners

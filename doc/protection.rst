@@ -4,11 +4,11 @@ Upset protection
 
 Every flop of Baelo-AE falls in one of three classes. Control and configuration flops are
 triplicated through ``bae_tmr_reg``: three copies in kept hierarchies, a majority voter and a
-mismatch flag. Every copy loads the voted next state at each edge, or holds it already, so a
-flipped copy is overwritten at the next edge. Registers that hold for long stretches are clocked
-on change (section Clocked on change below). The weight items are held in scrub segments of three
-``bae_weight_copy`` instances each and repaired by the scrubber. Everything else is datapath. An upset there damages at most the frame
-that passes through the flop, and the specification says so.
+mismatch flag. Every copy loads the voted next state at each edge, or holds it already, so a flipped
+copy is overwritten at the next edge. Registers that hold for long stretches are clocked on change
+(section Clocked on change below). The weight items are held in scrub segments of three
+``bae_weight_copy`` instances each and repaired by the scrubber. Everything else is datapath. An
+upset there damages at most the frame that passes through the flop, and the specification says so.
 
 The stage control registers are triplicated the same way but take no feedback from their own
 output. They reload every cycle from the decode of the sequencer's view of the next cycle, which

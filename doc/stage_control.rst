@@ -6,23 +6,23 @@ Every stage of the frame path (input capture, the conv and dense layers and the 
 needs a few control values in every cycle: whether it holds a valid frame, which weight bank that
 frame uses, which of its eight steps it is in, and the enables of its clock gates. In the large
 build some of these values drive thousands of loads. The dense layer's group select alone reaches
-about 4,800 multiplexer inputs, and a single layer clock gate drives up to 800 flops. Decoding them
-combinationally from the sequencer's voted phase and frame records put the whole decode, the voter
-and an unbuffered net of that size in one cycle, and the large build missed 64 MHz by far.
+about 4,800 multiplexer inputs, and a single clock gate per layer would drive up to 800 flops.
+Decoding them
+combinationally from the sequencer's voted phase and frame records would put the whole decode, the
+voter and an unbuffered net of that size in one cycle, which the large build cannot meet at 64 MHz.
 
-We therefore decode every stage control one cycle early and register it beside its loads. The
-values a stage sees in each cycle are the same as before, so nothing changes at the ports or in the
-registers. This page describes how the controls are produced, how they are protected, and how they
-behave at the edges of normal operation.
+We therefore decode every stage control one cycle early and register it beside its loads. A stage
+sees in each cycle the values that a decode of the sequencer's current view would give, so the
+early decode is invisible at the ports and in the registers.
 
 Next view of the sequencer
 ==========================
 
 The sequencer's *view* of a cycle is what every stage reads in that cycle: the RUN flag, the phase
 and the seven frame records (valid, bank, frame-zero). The sequencer already computes the next
-cycle's phase, state and records from the lane status of the next cycle. It now also presents the
-complete view of the next cycle (``seq_next``), with every adjustment that used to be applied in
-the cycle itself:
+cycle's phase, state and records from the lane status of the next cycle. It also presents the
+complete view of the next cycle (``seq_next``), with every adjustment that a decode in the cycle
+itself would apply:
 
 * A RESYNC whose effect cycle is the next cycle. The view then shows ACQUIRE, no valid record, and
   the phase counted on without the marker's load, exactly as the specification gives for the
@@ -31,8 +31,8 @@ the cycle itself:
   shows the frame-zero flag on the newest record.
 * Records are valid only in RUN.
 * A swap request committed over I2C in the current cycle. The newest record of the next view
-  already takes its bank from the pending swap including that request, as the records always
-  have, so a ``CONTROL.SWAP`` write that commits in the cycle before phase 0 moves the frame that
+  already takes its bank from the pending swap including that request, as the records do, so a
+  ``CONTROL.SWAP`` write that commits in the cycle before phase 0 moves the frame that
   starts at that phase 0 to the new bank in every stage.
 
 The fast-command decoder knows a command's effect cycle several cycles ahead, so it hands the
@@ -44,12 +44,11 @@ Stage control registers
 
 Each stage decodes its controls for cycle *t* + 1 from ``seq_next`` in cycle *t* and registers
 them. A stage that starts *S* cycles after its frame's phase 0 takes the record of that frame and
-its step within the frame, (phase - *S*) mod 8, as before. What is registered is already in the
+its step within the frame, (phase - *S*) mod 8. What is registered is already in the
 form the loads want:
 
 * the valid bit and the bank of the stage's frame,
-* the step as a one-hot select, combined with the bank where a multiplexer picks a weight row
-  (16 lines for the large dense layer: 2 banks by 8 groups),
+* the step as a one-hot select, combined with the bank where a multiplexer picks a weight row,
 * single strobes such as the accumulator restart (step 0), the latent load and the operand load,
 * the enable of each clock gate.
 
@@ -57,12 +56,12 @@ These registers are control, so each is triplicated like the rest of control. A 
 one register with three copies in kept hierarchies and one voter, loaded in every cycle from the
 decode of ``seq_next``. A group drives at most about a hundred loads, and a control that reaches
 more loads is split into several groups with the same input, each placed beside its own loads. For
-example, the dense layer of the large build has one select group per row (one activation group
-and half), each driving the 72 weight multiplexers of that row, while in the small build one group
-drives the 12 multiplexers of each of its eight rows. The conv layer has one group per set of about
-a dozen multiplier slots for the operand isolation. A clock gate drives at most 256 flops. In the
-MAC array each gate's enable comes from a voter of its own, while input capture and the framer
-decode their few gate enables from the voted value of a stage group (next section).
+example, the conv layer has one group per set of about a dozen multiplier slots for the operand
+isolation. A clock gate drives at most 256 flops. In the conv layer each gate's enable comes from
+a voter of its own. The dense layer needs only voted phase and record lines and builds its weight
+selects and gate enables from them with AND gates after the voters (Dense schedule document).
+Input capture and the framer decode their few gate enables from the voted value of a stage group
+(next section).
 
 Because a group is reloaded every cycle from the sequencer's next view and not from its own voted
 output, a flipped copy is overwritten at the next clock edge. Its voter masks the flip in the cycle
@@ -125,10 +124,10 @@ The start of a stage is given in cycles after its frame's phase 0.
      - Start of the word counter, together with ``seq.run``, and the clock gate of the output
        register
 
-Input capture holds one group of 6 bits and the framer three groups of 6 bits and one of 1 bit in
-both builds. No
-gate of these units drives more than 160 flops: a capture slot has 48 / 16 flops (large / small),
-the operands of a lane 128, and a buffer entry and the output register 160 / 96 each.
+Input capture holds one group of 6 bits, and the framer three groups of 1 bit and one of 4 bits, in
+both builds. No gate of these units drives more than 160 flops: a capture slot has 48 / 16 flops
+(large / small), the operands of a lane 128, and a buffer entry and the output register 160 / 96
+each.
 
 The deskew delay of each lane in input capture has a clock gate as well, but its enable is not a
 stage control. It is taken straight from the sequencer's voted deskew of the lane and the phase of
@@ -152,8 +151,8 @@ Reset
 
 The stage control registers sit in the frame path's reset domain, so ``rst_ni`` and the fast RESET
 clear them. Their reset value is the decode of the sequencer's reset view: phase 0, ACQUIRE and no
-valid record. In the first cycle after a reset every stage therefore sees exactly what it saw
-before this change.
+valid record. In the first cycle after a reset every stage therefore sees what a decode of the
+reset view gives.
 
 Clock gates do not open while their reset is asserted, and the asynchronous reset alone clears the
 gated flops. In simulation from a random initial state the internal resets may already start low
@@ -178,12 +177,12 @@ Layer transition
 
 Bank swap
    A swap at phase 0 changes the bank of the newest record in the next view, so the stage that
-   starts at that phase 0 sees the new bank in its first step, as before. A frame never mixes
+   starts at that phase 0 sees the new bank in its first step. A frame never mixes
    banks, because every group of a stage takes the same decode.
 
 RESYNC and re-phase
    The next view shows the RESYNC effect cycle and a re-phase at a marker one cycle ahead, so the
-   stages drop the frames in flight in the same cycle as before.
+   stages drop the frames in flight in the effect cycle that the specification gives.
 
 Fast RESET
    The registers are cleared with the rest of the frame path and come out of reset with the
@@ -203,8 +202,7 @@ Illegal sequencer encoding
 Verification
 ============
 
-The stage controls are checked against the decode of the current view, as the stages made it
-before this change:
+The stage controls are checked against a decode of the current view:
 
 * The latency proof (``latency.frames`` in ``make formal``) asserts in every cycle from reset that
   every group of input capture and framer equals that decode and that no frame starts outside
