@@ -4,7 +4,7 @@ POWER_LIBERTY = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_2
 POWER_CASE := power_shower
 POWER_PERIOD := 15.625
 
-# Targets of the requirements, in mW
+# Targets of the specification, in mW
 POWER_TARGET_large := 25
 POWER_TARGET_small := 8
 
@@ -102,7 +102,7 @@ POWER_CLASSIFIER_OFFSET := 2048
 POWER_CLASSIFIER_START := $(shell echo $$(($(POWER_START) + $(POWER_CLASSIFIER_OFFSET))))
 POWER_CLASSIFIER_SCRIPT := dv/classifier/power/classifier_power.py
 
-# Another worktree's netlist can be named with CLASSIFIER_NETLIST_small=...
+# Another netlist can be named with CLASSIFIER_NETLIST_small=...
 # or CLASSIFIER_NETLIST_large=...
 CLASSIFIER_NETLIST_small ?= $(BUILD_DIR)/synth-classifier-small/results/ihp-sg13g2/bae_classifier_small/base/1_2_yosys.v
 CLASSIFIER_NETLIST_large ?= $(BUILD_DIR)/synth-classifier-large/results/ihp-sg13g2/bae_classifier_large/base/1_2_yosys.v

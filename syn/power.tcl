@@ -182,7 +182,7 @@ if {$missing != 0} {
   puts "units: $missing cells without a unit"
 }
 
-# Target of the requirements, checked by syn/power.mk on the placement start
+# Target of the specification, checked by syn/power.mk on the placement start
 set total_mw [expr {$total * 1e3}]
 if {$total_mw < $target_mw} {
   puts [format "power %s, %s: %.3f mW, under the target of %s mW" $build $label $total_mw $target_mw]

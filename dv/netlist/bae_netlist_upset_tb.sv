@@ -128,7 +128,7 @@ module bae_netlist_upset_tb;
     i2c_address <= input_address[index];
   endtask
 
-  // Every flip is voted out within the requirements' 64 cycles
+  // Every flip is voted out within the specification's 64 cycles
   function automatic integer repair_limit(input integer index);
     return CORRECTION_LIMIT;
   endfunction

@@ -3,7 +3,7 @@ NETLIST_CLASSIFIER_BUILDS ?= small large
 NETLIST_CLASSIFIER_UPSET_CASE := random_mix_upsets
 NETLIST_CLASSIFIER_X_CASE := random_mix
 
-# Another worktree's netlist can be named with NETLIST_CLASSIFIER_small=... or
+# Another netlist can be named with NETLIST_CLASSIFIER_small=... or
 # NETLIST_CLASSIFIER_large=...
 NETLIST_CLASSIFIER_small ?= $(BUILD_DIR)/synth-classifier-small/results/ihp-sg13g2/bae_classifier_small/base/1_2_yosys.v
 NETLIST_CLASSIFIER_large ?= $(BUILD_DIR)/synth-classifier-large/results/ihp-sg13g2/bae_classifier_large/base/1_2_yosys.v

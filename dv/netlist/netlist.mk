@@ -13,7 +13,7 @@ NETLIST_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 NETLIST_UPSET_CASE := upset_injection
 NETLIST_X_CASE := netlist_x_start
 
-# Another worktree's netlist can be named with NETLIST_small=... or NETLIST_large=...
+# Another netlist can be named with NETLIST_small=... or NETLIST_large=...
 NETLIST_small ?= $(BUILD_DIR)/synth-small/results/ihp-sg13g2/bae_small/base/1_2_yosys.v
 NETLIST_large ?= $(BUILD_DIR)/synth-large/results/ihp-sg13g2/bae_large/base/1_2_yosys.v
 

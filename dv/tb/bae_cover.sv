@@ -151,7 +151,7 @@ module bae_cover
     end
   end
 
-  // Corner cases of the requirements
+  // Corner cases of the test plan
   c_upset_capture_to_conv: cover property (@(posedge clk_i)
       seq_upset_i && seq_i.run && seq_i.phase == PHASE_W'(OPERAND_START % WORDS_PER_FRAME));
   c_upset_conv_to_dense: cover property (@(posedge clk_i)
