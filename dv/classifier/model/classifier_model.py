@@ -340,6 +340,9 @@ class Block:
 
     def apply_reset(self, cycle):
         """rst_ni low in this cycle."""
+        # A decision due in this cycle is lost, because reset clears the output at once
+        self.decisions = [(decided, frame) for decided, frame in self.decisions if decided < cycle]
+        self.seen = {entry for entry in self.seen if entry[0] < cycle}
         self.reset_state()
         self.cycle = cycle
         self.hold_until = cycle + RELEASE_CYCLES
@@ -614,6 +617,10 @@ class Scenario:
             self.expect(words, 5)
             for text in words[1:]:
                 number(text)
+        elif kind == "i2c_strap":
+            self.expect(words, 2)
+            if not 0 <= bae_model.hex_number(words[1]) < 0x80:
+                raise ModelError(f"i2c_strap {words[1]} is no 7-bit address")
         elif kind == "preload":
             self.expect(words, 4)
             bank, item, value = number(words[1]), number(words[2]), bae_model.hex_number(words[3])

@@ -31,6 +31,7 @@ class Case(encoder_scenario.Case):
         self.banks = [model.Bank(self.shape), model.Bank(self.shape)]
         self.encoder_views = {}
         self.link_end = 0
+        self.strap = None
 
     # Latents
 
@@ -58,8 +59,13 @@ class Case(encoder_scenario.Case):
 
     # Link words
 
-    def frame_words(self, latents, bank=0, lane_error=0, counter=0):
-        bits = bae_model.frame_string(self.build, bank, lane_error, counter & 0xFFFF, latents)
+    def frame_words(self, latents, bank=0, lane_error=0, counter=0, sync=model.SYNC, reserved=0):
+        """Words of one frame. Another sync pattern or reserved bits given here are covered by
+        its CRC-8, so that they are the frame's only fault."""
+        bits = bae_model.frame_string(self.build, bank, lane_error, counter & 0xFFFF, latents)[:-8]
+        bits[0:4] = bae_model.number_bits(sync, 4)
+        bits[6:8] = bae_model.number_bits(reserved, 2)
+        bits += bae_model.number_bits(bae_model.crc8(bits), 8)
         return bae_model.frame_words(self.build, bits)
 
     def drive(self, cycle, word, sof=0, valid=1):
@@ -141,6 +147,8 @@ class Case(encoder_scenario.Case):
                  f"build {self.shape.name}",
                  f"cycles {cycles}",
                  "i2c_timing " + " ".join(str(value) for value in self.i2c_timing)]
+        if self.strap is not None:
+            lines.append(f"i2c_strap {self.strap:02x}")
         lines += self.render_banks()
         width = self.shape.word_digits
         for cycle in sorted(set(self.link) | set(self.idle_words)):

@@ -145,6 +145,15 @@ class ReceiverTest(unittest.TestCase):
         self.assertEqual(block.events, {})
         self.assertEqual(block.stray_words, 7)
 
+    def test_reset_in_the_decision_cycle_drops_the_decision(self):
+        block = released_block(SMALL)
+        run(block, self.stream(10, self.words), cycles=22)
+        self.assertEqual(model.decision_fields(block.decision())["valid"], 1)
+        block.apply_reset(22)
+        self.assertEqual(block.decision(), 0)
+        self.assertEqual(block.decisions, [])
+        self.assertNotIn((22, "decided"), block.seen)
+
     def test_bad_crc_and_bad_sync(self):
         block = released_block(SMALL)
         bad_crc = list(self.words)

@@ -35,10 +35,9 @@ module bae_classifier_tb
   logic                          scl;
   logic                          sda;
   logic                          sda_oe;
-  logic                    [6:0] i2c_address;
+  logic                    [6:0] i2c_address = TARGET_ADDRESS;
 
   assign rst_n = rst_q;
-  assign i2c_address = TARGET_ADDRESS;
 
   bae_classifier dut (
       .clk_i        (clk),
@@ -134,6 +133,12 @@ module bae_classifier_tb
         "i2c_timing": begin
           expect_words(words, 5);
           i2c_timing = {number(words[1]), number(words[2]), number(words[3]), number(words[4])};
+        end
+
+        // Strap pins, set before the first edge and static from then on
+        "i2c_strap": begin
+          expect_words(words, 2);
+          i2c_address = 7'(hex_number(words[1]));
         end
 
         "preload": begin
