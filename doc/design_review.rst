@@ -5,7 +5,8 @@ Design review
 The architecture was reviewed twice before the RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the plan, the change made to
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
-first review and the rows marked S from the second. The rows marked C come from a code review of the first landed RTL. The rows marked T come from the review of a
+first review and the rows marked S from the second. The rows marked C come from a code review of
+the first RTL. The rows marked T come from the review of a
 later change, the stage control registers described in the Stage control document, which a reviewer
 who had no part in it checked against the specification before it was built. The rows marked U come
 from the same kind of review of the held registers clocked on change, described in the Power

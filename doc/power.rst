@@ -5,9 +5,8 @@ Power
 Most of the power of Baelo-AE goes into flops that are clocked in every cycle. With shower-like
 input most channels are zero, and the multipliers see isolated operands whenever their activation
 is zero. The MAC array therefore also skips the pipeline registers of a stage in the cycles in
-which that stage can only receive zeros, and the dense layer shares its weight select registers
-between rows wherever the load limit allows it. The dense layer holds each group of activations for
-a frame slot, so its multipliers change only their weights. Triplicated registers that hold for
+which that stage can only receive zeros. The dense layer holds each group of activations for a
+frame slot, so its multipliers change only their weights. Triplicated registers that hold for
 long stretches clock each copy only when its next value differs from what it holds.
 
 Zero skip in the MAC array
@@ -59,11 +58,12 @@ only when every tap of every slot in it reads zero.
 Weight select groups
 ====================
 
-The dense layer's weight select was one triplicated group per latent row. A row of the small
-build has 12 weight multiplexers per select line, so the rows now share a group up to the limit of
-about a hundred loads that applies to every stage control. The small build has one group of eight
-rows (96 loads) where it had eight groups, which removes 336 flops. The large build keeps one group
-per row (72 loads). With the held activations below, the select lines are AND gates of voted phase
+In release 1.0 the latent rows of the dense layer shared their weight select groups. The select
+had been one triplicated group per row, and a row of the small build has 12 weight multiplexers
+per select line, so the rows shared a group up to the limit of about a hundred loads that applies
+to every stage control. In the small build one group of eight rows (96 loads) took the place of
+eight groups, which removed 336 flops, and the large build kept one group per row (72 loads). The
+held activations below replaced these groups. The select lines are now AND gates of voted phase
 and record lines, as the Dense schedule document describes.
 
 Held activations in the dense layer
@@ -164,7 +164,8 @@ ideal clock, so they leave out the clock tree of layout, and neither has extract
 netlists are made and measured is described in the Top-level verification document, section
 Power.
 
-The figures are of the release 1.0 RTL, before the power changes that follow it. Clock is the
+The figures are of the release 1.0 RTL. It holds the zero skip, the weight select groups and the
+held registers clocked on change, but not the held activations or the later changes. Clock is the
 dynamic power that remains when every data pin is held still, and data is the rest.
 
 .. list-table:: Totals (mW)
@@ -173,12 +174,12 @@ dynamic power that remains when every data pin is held still, and data is the re
 
    * - Build
      - Netlist
-     - Target
+     - Make target
      - Cells
      - Total
      - Clock
      - Data
-     - Requirement
+     - Target
    * - small
      - placement start
      - ``make power-small``
@@ -483,11 +484,11 @@ power of the multipliers and adder trees are therefore where the large build has
 17 mW by which it misses its target. The weight store holds more than half of the cells and draws
 0.38 mW.
 
-The large build's netlist as synthesized was still running when these figures were written. The
-last figure as synthesized, on the RTL before the power changes, was 66.6 mW, of which the MAC
-array drew 57.0 mW (43.7 mW as data power) and ABC's 464,626 buffers 28.8 mW. How much of the
-difference comes from the buffer removal and how much from the power changes will show when the
-netlist as synthesized of this RTL has been measured.
+The large build's netlist as synthesized was not measured on this RTL, because its run had not
+finished when these figures were taken. The last figure as synthesized, on the RTL before the power
+changes, was 66.6 mW, of which the MAC array drew 57.0 mW (43.7 mW as data power) and ABC's 464,626
+buffers 28.8 mW. How much of the difference comes from the buffer removal and how much from the
+power changes is therefore not known.
 
 Steps of the power changes
 --------------------------
@@ -659,11 +660,12 @@ cut while its activation is zero and the record lines clocked on change. Power i
 
 The schedule saves 0.21 mW of data power in the small build's MAC array, while the clock power of
 the array rises by 0.05 mW with the added gates, live flags and activation registers, so the array
-draws 5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add 0.04 mW. The
-small build draws 9.19 mW and still misses its target of 8 mW. The small build has only two
-activations per group and 16 dense multipliers, so most of its MAC power lies in the conv layer,
-the trees, the accumulators and the weight multiplexers. The large build has 192 dense multipliers
-and should gain more, but its power was not measured on this revision.
+draws 5.66 mW where it drew 5.82 mW. The framer's second lane-error flag and its strobe add
+0.04 mW. The small build draws 9.19 mW and still misses its target of 8 mW. The small build has
+only two activations per group and 16 dense multipliers, so most of its MAC power lies in the conv
+layer, the trees, the accumulators and the weight multiplexers. The large build has 192 dense
+multipliers and should gain more. It was not measured at this step, and section Large build before
+the issue-cycle sums gives its power with this change and the next.
 
 Where the rest goes
 ===================
@@ -758,8 +760,8 @@ at most 0.021 mW between the two netlists, although their RTL did not change.
 8,682 flops before it. Input capture went from 2,131 cells and 529 flops to 1,763 and 466, and the
 framer from 1,694 cells and 466 flops to 1,556 and 445. The weight store and the dense layer came
 out 1,049 cells larger in the second run with the same RTL. The copy check found 348 copies, 210
-of them gated, where it found 417 and 204. The large build was neither synthesized nor measured
-with these changes.
+of them gated, where it found 417 and 204. The large build was not measured at this step, and
+section Large build before the issue-cycle sums gives it with both changes.
 
 Both changes together
 ---------------------
@@ -768,7 +770,8 @@ With the held activations and the input capture and framer changes together, ``m
 on this revision gives 8.22 mW on the netlist that placement starts from and 8.27 mW on the
 netlist as synthesized, against 9.19 mW and 9.31 mW on the release 1.0 RTL (Results). The MAC
 array draws 5.69 mW, input capture 0.97 mW, the framer 0.49 mW and the sequencer 0.46 mW. The small
-build still misses its target of 8 mW, and the large build was not measured on this revision.
+build still misses its target of 8 mW. Section Large build before the issue-cycle sums gives the
+large build with both changes.
 
 Sums in the issue cycle
 =======================
@@ -876,11 +879,12 @@ cycles.
      - 3.338
      - 4.275
 
-The small build now draws 7.625 mW at the placement start and meets its target of 8 mW. The MAC
-array saves 0.598 mW, 0.463 mW of it clock power. The placement start has 129 flops fewer outside
-the copies (1,505 against 1,634), and these flops draw 2.179 mW where they drew 2.736 mW. The
-data power of the array falls by 0.136 mW, because the pair sums no longer load in every cycle,
-although the tree now switches in the issue cycle.
+The small build now draws 7.625 mW at the placement start and meets its target of 8 mW. The
+netlist as synthesized draws 7.61 mW in the same run. The MAC array saves 0.598 mW, 0.463 mW of
+it clock power. The placement start has 129 flops fewer outside the copies (1,505 against 1,634),
+and these flops draw 2.179 mW where they drew 2.736 mW. The data power of the array falls by
+0.136 mW, because the pair sums no longer load in every cycle, although the tree now switches in
+the issue cycle.
 
 Both activities come from a netlist simulation without delays, so they count no glitches. The
 multipliers' glitches used to stop at the pair registers and now run on through the adder tree, so
@@ -894,7 +898,8 @@ Large build before the issue-cycle sums
 framer changes, before the sums moved into the issue cycle. The model checked the run bit for bit,
 and the 1,098 frames with a good lane had a latency of 40 cycles. The large build draws 34.22 mW at
 the placement start, against 41.56 mW on the release 1.0 RTL and a target of 25 mW. The netlist as
-synthesized was still in OpenSTA when these figures were written.
+synthesized was not measured on this RTL, because its run had not finished when these figures were
+taken.
 
 .. list-table:: Power per unit, large build, placement start, before the issue-cycle sums (mW)
    :header-rows: 1
@@ -1000,16 +1005,16 @@ hour on this machine.
 Trigger classifier
 ==================
 
-The classifier has targets of its own, under 1 mW for the small build and under 2 mW for the large
-one at the typical corner. ``make power-classifier-small`` and ``make power-classifier-large``
-measure it the way the autoencoder is measured (Results). The netlist of ``make
-synth-classifier-<build>`` is flattened by OpenROAD as synthesized and at the placement start, each
-runs in Icarus on the PDK's cell models, the classifier model checks the run bit for bit, and
-OpenSTA reports the power of its activity window. The placement start decides the target. Both
-netlists have an ideal clock, so they leave out the clock tree of layout, and neither has extracted
-wires. ``make power`` runs both builds after those of the autoencoder, and
-``build/classifier/power-<build>/power.txt`` holds the reports. ``CLASSIFIER_NETLIST_small`` and
-``CLASSIFIER_NETLIST_large`` can name the netlist of another worktree.
+The classifier's specification sets its own targets (Baelo-AE trigger classifier, section
+Targets), under 1 mW for the small build and under 2 mW for the large one at the typical corner.
+``make power-classifier-small`` and ``make power-classifier-large`` measure it the way the
+autoencoder is measured (Results). The netlist of ``make synth-classifier-<build>`` is flattened
+by OpenROAD as synthesized and at the placement start, each runs in Icarus on the PDK's cell
+models, the classifier model checks the run bit for bit, and OpenSTA reports the power of its
+activity window. The placement start decides the target. Both netlists have an ideal clock, so
+they leave out the clock tree of layout, and neither has extracted wires. ``make power`` runs both
+builds after those of the autoencoder, and ``build/classifier/power-<build>/power.txt`` holds the
+reports. ``CLASSIFIER_NETLIST_small`` and ``CLASSIFIER_NETLIST_large`` can name another netlist.
 
 Stimulus
 --------

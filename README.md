@@ -158,32 +158,32 @@ a load of 15 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, as many as the RTL has, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | small: passes. Large: not run on this revision, because its Icarus build ran out of memory beside the other runs. It passed on release 1.0 | `make netlist-test` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 34.22 mW before the issue-cycle sums, missed, not measured on this revision. Release 1.0: 41.56 mW | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized: setup +6.64 ns; after buffering: setup +6.57 ns slow, hold -0.024 ns fast before layout (ideal clock) | `make synth` |
-| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized setup -79.8 ns (unbuffered high-fanout nets); after buffering setup +2.29 ns slow, hold -0.024 ns fast before layout (ideal clock) | `make synth` |
-| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate. The copy check of `make synth-large` ran out of memory beside the other runs and was run again by hand on the same netlist | `make synth` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +6.64 ns. After buffering, setup +6.57 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -79.8 ns on unbuffered high-fanout nets. After buffering, setup +2.29 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate. The copy check of `make synth-large` ran out of memory beside the other runs and was run again alone on the same netlist | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass, the framer and input capture on this revision's RTL (table below). The MAC array and the weight store did not finish detailed routing (known issues) | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts | `make formal` |
-| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds; 117 of 117 cover points hit, none excluded | `make coverage` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
 | mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, and rows 5, 28, 34, 60 and 61 survive and are proved equivalent to the unchanged RTL with Yosys, so none is waived. Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
 ### Trigger classifier
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, word 7 to decision | exactly 5 cycles on every frame | 5 on every decision of every case, both builds, including error and cut frames and after reset | `make test-classifier` |
+| latency, word 7 to decision | exactly `LATENCY` = 5 cycles (at most 8) on every frame | 5 on every decision of every case, both builds, including error and cut frames and after reset | `make test-classifier` |
 | throughput | one frame every 8 cycles, none lost | back-to-back frames at full rate, every frame decided | `make test-classifier` (case `back_to_back`) |
 | accuracy | every decision field bit-exact to the model | every field of every cycle matches the NumPy model in every case, both builds | `make test-classifier` |
 | upset tolerance, RTL | no wrong decision, every flip corrected within 64 cycles | one flip every 200 cycles into every protected group, 144 flips in shower traffic with an autoencoder swap (small build), and random and directed flips in both builds: every decision matches, `UPSETS` counts every flip, and every flip is corrected within its bound (one cycle in a register, 32 cycles in a tree copy) | `make test-classifier` (cases `upset_injection`, `random_mix_upsets`, `flips_in_flight`, `upset_last_word`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large, on the RTL before the sequencer and counter change below: 222 copies, 159 flips, 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
 | start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large, on the RTL before the change: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.84 mW (1.91 mW as synthesized), missed. Large, on the RTL before the change: 3.50 mW (5.35 mW as synthesized), missed | `make power` |
-| timing, small build | 64 MHz at both corners after buffering | as synthesized setup +8.09 ns; after buffering setup +8.11 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.84 mW (1.92 mW as synthesized), missed. Large, on the RTL before the change: 3.50 mW (5.35 mW as synthesized), missed | `make power` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +8.09 ns. After buffering, setup +8.11 ns at the slow corner and hold +0.023 ns at the fast corner, with an ideal clock | `make synth` |
 | timing, large build | 64 MHz at both corners after buffering | on the RTL before the change: as synthesized setup -59.6 ns (unbuffered high-fanout nets); after buffering setup +6.62 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
-| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept. Large, on the RTL before the change: 374,038 cells, 30,048 flops, 222 copies | `make synth` |
+| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept. The power run's netlist came from another synthesis of the same RTL and has 164,681 cells. Large, on the RTL before the change: 374,038 cells, 30,048 flops, 222 copies | `make synth` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 29,753 cells on the RTL before the sequencer and counter change. Routed globally without overflow with setup slack +0.25 ns at the slow corner, and detailed routing did not finish (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
-| coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131); 38 of 38 cover points hit | `make coverage` |
+| coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131). All 38 cover points are hit | `make coverage` |
 | mutants killed | 20 drawn, at most 2 waived in the table | 20 rows: 18 killed, row 56 proved equivalent, row 43 waived (known issues) | `make mutants` |
 
 The change that the classifier's large build was not measured with clocks the decision sequencer's
@@ -195,11 +195,12 @@ hours on a loaded machine and was not repeated on this revision.
 
 `.ci/run` passes on this revision's tests in 5,701 s (lint 1,035 s, elab 343 s, test 3,307 s,
 coverage 6 s, formal 188 s, mutants 821 s) on 8 cores, while a large synthesis, two large power
-runs, three layouts and several netlist runs shared the machine at a load of 15 to 35. The
-previous landing's CI took 1,465 s on a quieter machine. The test step holds 146 autoencoder runs
-and 36 classifier runs, the formal step 83 runs and the mutant step 50 rows (43 killed, 6 proved
-equivalent, 1 waived). The aim is about half an hour on 8 cores. The run above started before the
-last change of the case `upset_injection`, which passes in both builds on its own.
+runs, three layouts and several netlist runs shared the machine at a load of 15 to 35. An
+earlier revision's CI took 1,465 s on a quieter machine. The test step holds 146 runs of
+`make test`'s own list (126 autoencoder cases and the unit tests of both blocks) and 36
+classifier runs, the formal step 83 runs and the mutant step 50 rows (43 killed, 6 proved
+equivalent, 1 waived). The aim is about half an hour on 8 cores. The run above started before
+the last change of the case `upset_injection`, which passes in both builds on its own.
 
 ### Synthesis by unit
 
@@ -217,6 +218,7 @@ the units as separate modules so ABC maps one unit at a time.
 | I2C target | 3,311 | 427 | 50,255 | 4,742 | 625 | 72,271 |
 | fast-command decoder | 474 | 75 | 7,441 | 474 | 75 | 7,441 |
 | reset synchronizers | 40 | 12 | 802 | 40 | 12 | 802 |
+| top level, outside the units | 5 | 0 | | 7 | 0 | |
 | total | 70,577 | 8,681 | | 825,638 | 65,072 | |
 
 Buffers are 17,144 of the small build's cells and 439,731 of the large build's. "After buffering"
@@ -264,8 +266,10 @@ the power ring's via stacks.
 |---|---|
 | The large autoencoder misses its power target of 25 mW. It draws 34.22 mW at the placement start on the RTL before the issue-cycle sums, against 41.56 mW on release 1.0. | Two attempts since the large build was first measured. The first (held activations in the dense layer, the framer's output register loaded once per frame, input capture's stage groups merged) is the RTL that the figure measures. The second moved the conv and dense sums into the issue cycle, which took the small build from 8.22 to 7.62 mW, and was not measured in the large build, because its synthesis and each power run take over an hour on this machine. The large build's power is mostly the MAC array's, in its adder trees, weight multiplexers and pipeline flops (`doc/power.rst`). |
 | The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
+| The large autoencoder's netlist as synthesized has no power figure on release 1.0 or before the issue-cycle sums. | Its runs had not finished when the figures were taken. The placement start, which decides the target, was measured both times. |
 | The MAC array's layout is not complete. | Three attempts. The third, on the RTL before the issue-cycle sums, reserves 40% of every routing layer in global routing (the platform's script reserved 5%, which left the earlier attempts with thousands of Metal2 shorts). It routed globally without overflow with setup slack +1.33 ns, but its detailed router had 17,643 violations after the first iteration and 15,261 at half of the second, mostly Metal2 spacing and shorts, when it was stopped for time, and Metal4 and Metal5 still carried little wire. Fewer wires into the array (a bank select in the store) is the next step. |
 | The weight store's layout is not complete. | Three attempts. The third, with 40% reserved in global routing, routed globally without overflow with setup slack +0.03 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 21,773 violations after the first iteration, with 0.33 m of its 2.29 m of wire on Metal4 and Metal5, and 10,337 at 90% of the second when it was stopped for time. If the `upset_o` path fails after routing, it must be registered in the RTL. The run predates the store access module, which was proved equivalent to the code it replaced. |
+| The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,903 of the small build's 94,544 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
 | The classifier misses both power targets. Small: 1.84 mW against 1 mW. Large: 3.50 mW against 2 mW, on the RTL before the sequencer and counter change. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build). The tree evaluator draws 0.60 mW of what remains, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
 | The classifier's large build has not been synthesized, measured or tested as a netlist on this revision. | Its synthesis took over two hours on the loaded machine. Its figures are from the RTL before the sequencer and counter change. |
@@ -277,13 +281,14 @@ the power ring's via stacks.
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this revision. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
-| A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
+| A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is checked by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the row was kept as drawn. |
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
 | No proof covers the conv and dense layers. | The proofs treat the MAC array as a black box. The layers are checked by the MAC unit bench, the top-level cases and their assertions. |
 | The classifier's large recovery proof takes longer since the sequencer's state is clocked on change. | It took 110 s where it took 50 s under the same load, and 287 s under a heavier one, near its time limit of 300 s, which counts as a failure. A slower machine may need a longer limit. |
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. The classifier's `TRIGGERS` upper bytes and byte 3 of `FRAMES` are never non-zero in CI. |
+| No top-level case makes the sequencer state illegal while a frame is being sent. | The case `sequencer_illegal_state` flips its copies only in cycles in which no frame is being sent, so the rule that a frame whose first word was already due still completes is checked by no case (`dv/README.rst`, section Upsets in the model). |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
 | The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
-| `.ci/run` took 5,701 s on 8 cores under a load of 15 to 35, over the aim of about half an hour. | Lint and elaboration alone took 23 minutes, against about one on an idle machine, because the layout and synthesis runs beside it had a higher priority. The test step grew by 29 datapath runs. It was not timed on an idle machine, and on a 2-core machine it would come near the 120-minute limit, so the test and mutant steps need trimming before the machine shrinks. |
+| `.ci/run` took 5,701 s on 8 cores under a load of 15 to 35, over the aim of about half an hour. | Lint and elaboration alone took 23 minutes, against about one on an idle machine, because the layout and synthesis runs beside it had a higher priority. The test step grew by 29 datapath runs. It was not timed on an idle machine. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
