@@ -302,6 +302,7 @@ EVENT_FIELDS = {
     "fcmd_slip": 1,
     "i2c_write": None,
     "i2c_read": 2,
+    "i2c_raw": None,
     "reset": 1,
     "flip": 4,
     "upset": None,

@@ -272,6 +272,14 @@ class Case:
         self.event(cycle, "i2c_read", f"0x{register:04x}", count)
         return self.i2c_queue(cycle, 4 + count)
 
+    def i2c_raw(self, cycle, *tokens):
+        """Bus bytes of other targets: a byte ending in + has its ninth bit pulled low, S is a repeated START."""
+        for token in tokens:
+            if token != "S" and not re.fullmatch(r"[0-9a-f]{2}\+?", token):
+                raise ValueError(f"bad I2C token {token}")
+        self.event(cycle, "i2c_raw", *tokens)
+        return self.i2c_queue(cycle, len(tokens))
+
     def lane_enable(self, cycle, mask):
         self.event(cycle, "lane_enable", f"0x{mask:x}")
         return self.i2c_queue(cycle, 4)

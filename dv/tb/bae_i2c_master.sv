@@ -237,6 +237,27 @@ module bae_i2c_master #(
     stop_condition();
   endtask
 
+  // Bytes as another master and target would leave them on the bus. The
+  // ninth bit of byte i is pulled low when pulled[i] is set, as by a bystander
+  // target's acknowledge or a reading master, and a repeated START goes
+  // before byte i when restart[i] is set.
+  task automatic raw_transfer(input logic [7:0] bytes[$], input logic pulled[$],
+                              input logic restart[$]);
+    logic sampled;
+
+    start_condition();
+    foreach (bytes[i]) begin
+      if (restart[i] && i != 0) begin
+        start_condition();
+      end
+      for (int k = 7; k >= 0; k--) begin
+        clock_bit(bytes[i][k], sampled);
+      end
+      clock_bit(!pulled[i], sampled);
+    end
+    stop_condition();
+  endtask
+
   // Target SDA checks: change only while SCL is low, and settle data_setup
   // cycles before SCL rises
   logic        scl_previous;

@@ -350,7 +350,7 @@ module bae_tb
         deserializer.set_delay(number(words[1]), number(words[2]));
       end
 
-      "lane_enable", "i2c_write", "i2c_read": begin
+      "lane_enable", "i2c_write", "i2c_read", "i2c_raw": begin
         i2c_requests.push_back(text);
         ->i2c_request;
       end
@@ -429,6 +429,11 @@ module bae_tb
                                     acks);
         end
 
+        "i2c_raw": begin
+          raw_transfer(words);
+          continue;
+        end
+
         default: $fatal(1, "scenario: unknown I2C request %s", words[0]);
       endcase
 
@@ -439,6 +444,32 @@ module bae_tb
                (words[0] == "lane_enable") ? LANE_ENABLE_REGISTER : 16'(number(words[1])), line);
     end
   end
+
+  // Tokens of an i2c_raw event: a hexadecimal byte, followed by + when its
+  // ninth bit is pulled low, or S for a repeated START
+  task automatic raw_transfer(input string words[$]);
+    logic [7:0] bytes[$];
+    logic pulled[$];
+    logic restart[$];
+    logic pending_restart = 1'b0;
+    string token;
+
+    for (int i = 1; i < words.size(); i++) begin
+      token = words[i];
+      if (token == "S") begin
+        pending_restart = 1'b1;
+        continue;
+      end
+      pulled.push_back(token[token.len()-1] == "+");
+      if (pulled[$]) token = token.substr(0, token.len() - 2);
+      bytes.push_back(8'(hex_number(token)));
+      restart.push_back(pending_restart);
+      pending_restart = 1'b0;
+    end
+    if (bytes.size() == 0) $fatal(1, "scenario: i2c_raw without bytes");
+    i2c_master.raw_transfer(bytes, pulled, restart);
+    $display("cycle %0d: i2c_raw done", cycle);
+  endtask
 
   // One line per cycle, ports as seen in that cycle
   function automatic void write_trace_line();
