@@ -1,5 +1,6 @@
 """Every CONTROL bit in one write, writes of unlisted bits only, and STICKY and LANE_ENABLE written with spare bits."""
 
+BUILDS = ("small",)
 SEED = 6604
 
 CONTROL = 0x0010

@@ -1,5 +1,6 @@
 """Transfers to other targets and to the general call address, acknowledged by a bystander, that the block must ignore."""
 
+BUILDS = ("small",)
 SEED = 6712
 
 TARGET = 0x2A

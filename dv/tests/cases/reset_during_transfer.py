@@ -1,5 +1,6 @@
 """rst_ni ending in the middle of bus traffic: with SDA low while SCL is high, which starts a transfer, and otherwise."""
 
+BUILDS = ("small",)
 SEED = 6820
 
 TARGET = 0x2A

@@ -1,5 +1,6 @@
 """CONTROL.SWAP committed at the edges of a fast RESET, and STATUS fetched as the held swap completes."""
 
+BUILDS = ("small",)
 SEED = 6311
 
 CONTROL = 0x0010
