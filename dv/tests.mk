@@ -68,10 +68,11 @@ TB_SOURCES := \
   dv/tb/bae_cover.sv \
   dv/tb/bae_i2c_cover.sv \
   dv/tb/bae_tb.sv
+TB_INCLUDES := dv/tb/bae_store_backdoor_tasks.svh
 
 # Warnings in the testbench models go to build.log and do not stop the build,
 # because the RTL is linted on its own with -Wall.
-TB_FLAGS = --binary --timescale 1ns/100fs --top-module bae_tb \
+TB_FLAGS = --binary --timescale 1ns/100fs --top-module bae_tb +incdir+dv/tb \
   --x-initial unique --x-assign unique --assert +define+BAE_ASSERTIONS_ON -Wno-fatal \
   $(SIM_COVERAGE_FLAGS)
 
@@ -88,7 +89,7 @@ tb-small: build/tb-small/bae_tb
 # first job that make -j starts
 $(foreach build,$(TOP_BUILDS),$(eval $(call TB_BUILD_RULE,build/tb-$(build),bae_tb,\
   $(TB_FLAGS) -f rtl/bae_$(build).f +incdir+build/tb-$(build) $(TB_SOURCES),\
-  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) dv/tb/bae_upset_targets.py \
+  rtl/bae_$(build).f $(wildcard rtl/*.sv rtl/*.svh) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/bae_upset_targets.py \
   dv/coverage/coverage.vlt,\
   $(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$(build).f \
   build/tb-$(build)/bae_upset_targets.svh,$(TOP_VERILATOR_JOBS))))

@@ -9,11 +9,6 @@ module bae_store_backdoor
   // The netlist's copy flops, found by dv/netlist/bae_netlist.py
   `include "bae_upset_targets.svh"
 
-  function automatic int unsigned stored_bits(input int unsigned item);
-    if (item >= ITEMS) return 0;
-    return $countones(item_mask(bae_item_addr_t'(item), 8'hFF));
-  endfunction
-
   function automatic int unsigned segment_of(input int unsigned bank, input int unsigned item);
     for (int unsigned s = 0; s < SEGMENT_GROUPS; s++) begin
       int unsigned first = segment_first_item(s);
@@ -49,22 +44,6 @@ module bae_store_backdoor
     end
   endtask
 
-  task automatic preload(input int unsigned bank, input int unsigned item, input logic [7:0] value);
-    if (bank >= BANKS || item >= ITEMS) begin
-      $fatal(1, "store backdoor: no item %0d in bank %0d", item, bank);
-    end
-
-    deposit(bank, item, '1, 1'b0, item_mask(bae_item_addr_t'(item), value));
-  endtask
-
-  task automatic flip(input int unsigned bank, input int unsigned item, input int unsigned copy,
-                      input int unsigned bit_index);
-    if (bank >= BANKS || copy >= COPIES || bit_index >= stored_bits(item)) begin
-      $fatal(1, "store backdoor: no bit %0d in item %0d copy %0d of bank %0d", bit_index, item,
-             copy, bank);
-    end
-
-    deposit(bank, item, COPIES'(1) << copy, 1'b1, bae_item_t'(1) << bit_index);
-  endtask
+  `include "bae_store_backdoor_tasks.svh"
 
 endmodule

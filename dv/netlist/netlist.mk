@@ -99,7 +99,7 @@ build/netlist-%/bae_netlist_access.svh: build/netlist-%/netlist.v dv/netlist/bae
 
 # Verilator bench on the netlist
 build/netlist-%/tb/bae_tb: $$(call netlist_bench_files,$$*) build/netlist-%/bae_upset_targets.svh \
-    $(NETLIST_TB_SOURCES) rtl/bae_pkg.sv
+    $(NETLIST_TB_SOURCES) $(TB_INCLUDES) rtl/bae_pkg.sv
 	@mkdir -p $(@D)
 	@echo "verilate netlist $* ($(call netlist_cells,$*))"
 	@$(VERILATOR) $(NETLIST_TB_FLAGS) $(NETLIST_TB_FLAGS_$(call netlist_cells,$*)) \

@@ -17,7 +17,7 @@ build/classifier/integration-%/integration.f: rtl/bae_%.f rtl/bae_classifier_%.f
 $(foreach build,$(INTEGRATION_BUILDS),$(eval $(call TB_BUILD_RULE,build/classifier/integration-$(build),bae_tb,\
   $(TB_FLAGS) -f build/classifier/integration-$(build)/integration.f \
   +incdir+build/classifier/integration-$(build) $(INTEGRATION_SOURCES),\
-  build/classifier/integration-$(build)/integration.f $(wildcard rtl/*.sv rtl/*.svh) $(INTEGRATION_SOURCES) \
+  build/classifier/integration-$(build)/integration.f $(wildcard rtl/*.sv rtl/*.svh) $(INTEGRATION_SOURCES) $(TB_INCLUDES) \
   dv/tb/bae_upset_targets.py dv/coverage/coverage.vlt,\
   $(PYTHON) dv/tb/bae_upset_targets.py --verilator $(VERILATOR) rtl/bae_$(build).f \
   build/classifier/integration-$(build)/bae_upset_targets.svh && \

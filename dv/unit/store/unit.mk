@@ -16,7 +16,8 @@ STORE_DEFINES_small := +define+BAE_SMALL
 
 $(foreach build,large small,$(eval $(call TB_BUILD_RULE,build/unit/store/$(build),bae_store_tb,\
   $(STORE_FLAGS) $(STORE_DEFINES_$(build)) $(STORE_SOURCES),\
-  $(STORE_SOURCES) rtl/bae_assert.svh dv/tb/bae_store_bench.svh dv/unit/store/unit.mk)))
+  $(STORE_SOURCES) rtl/bae_assert.svh dv/tb/bae_store_bench.svh dv/tb/bae_store_backdoor_tasks.svh \
+  dv/unit/store/unit.mk)))
 
 $(foreach build,large small,$(eval $(call UNIT_RUN_RULE,store,$(build),seed7,\
   build/unit/store/$(build)/bae_store_tb,+verilator+seed+7 +verilator+rand+reset+2)))
