@@ -7,6 +7,7 @@ import os
 import re
 import sys
 from pathlib import Path
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -219,13 +220,14 @@ class Case:
         low, high = self.i2c_timing[:2]
         return (9 * count + 4) * (low + high)
 
-    # Lane stream as the deserializer cuts it, for cases without delay changes
+    # Lane stream as the deserializer cuts it
 
-    def raw_word(self, lane, cycle):
-        """Raw word at lane's port in cycle; the stream is zero outside the frame list."""
+    def raw_word(self, lane, cycle, delay=None):
+        """Raw word at lane's port in cycle, at the lane's own delay unless another is given; the stream is
+        zero outside the frame list."""
         if cycle < FIRST_WORD_CYCLE:
             return 0
-        first_bit = (cycle - FIRST_WORD_CYCLE) * 32 - self.delays[lane]
+        first_bit = (cycle - FIRST_WORD_CYCLE) * 32 - (self.delays[lane] if delay is None else delay)
         index, shift = divmod(first_bit, 32)
         pair = (self.stream_word(lane, index) << 32) | self.stream_word(lane, index + 1)
         return (pair >> (32 - shift)) & bae_model.WORD_MASK
@@ -251,6 +253,32 @@ class Case:
             if event:
                 events.append((cycle, event))
         return events
+
+    def predict_lanes(self, changes, last):
+        """Runs the model on the lane streams alone up to cycle last and returns what it saw.
+
+        changes maps a lane to its (cycle, delay) changes. The command line stays
+        low and the bus idle, so no command or transfer acts."""
+        scenario = SimpleNamespace(build=self.build, frames=self.frames, preloads=[], flips={},
+                                   register_flips=set(), illegal_states=set(),
+                                   delay_changes={lane: [cycle for cycle, _ in steps] for lane, steps in changes.items()})
+        block = bae_model.Block(scenario)
+        block.apply_reset(-1)
+        for cycle in range(-1, last):
+            words = []
+            for lane in range(self.build.lanes):
+                delay = self.delays[lane]
+                for change, bits in changes.get(lane, []):
+                    if change <= cycle:
+                        delay = bits
+                words.append(self.raw_word(lane, cycle, delay))
+            block.advance(SimpleNamespace(lane_words=words, fcmd=0, scl=1, sda=1, address=0))
+        return block.seen
+
+    @staticmethod
+    def first_after(cycle, phase_zero):
+        """First cycle after cycle whose phase is phase_zero."""
+        return cycle + 1 + (phase_zero - cycle - 1) % 8
 
     def expect(self, cycle, kind, *fields):
         """Something the model must see in cycle, so that a case stays on the cycle it tests."""

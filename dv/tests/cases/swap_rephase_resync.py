@@ -1,9 +1,5 @@
 """Bank swaps that complete at a re-phase, before a RESYNC with frames of both banks in flight, and at a RESYNC."""
 
-from types import SimpleNamespace
-
-import bae_model
-
 SEED = 6313
 
 CONTROL = 0x0010
@@ -18,41 +14,6 @@ COMMAND_BITS = 8
 # and the old-bank frames up to 37 cycles old are dropped, and the old-bank
 # frame whose first word is due in the effect cycle completes.
 BOTH_BANKS_AGE = 13
-
-
-def raw_word(case, lane, cycle, delay):
-    if cycle < 2:
-        return 0
-    first_bit = (cycle - 2) * 32 - delay
-    index, shift = divmod(first_bit, 32)
-    pair = (case.stream_word(lane, index) << 32) | case.stream_word(lane, index + 1)
-    return (pair >> (32 - shift)) & bae_model.WORD_MASK
-
-
-def predict(case, changes, last):
-    """Runs the model on the lane streams alone and returns what it saw.
-
-    changes maps a lane to its (cycle, delay) changes. The command line stays
-    low and the bus idle, so no command or transfer acts."""
-    scenario = SimpleNamespace(build=case.build, frames=case.frames, preloads=[], flips={},
-                               register_flips=set(), illegal_states=set(),
-                               delay_changes={lane: [cycle for cycle, _ in steps] for lane, steps in changes.items()})
-    block = bae_model.Block(scenario)
-    block.apply_reset(-1)
-    for cycle in range(-1, last):
-        words = []
-        for lane in range(case.build.lanes):
-            delay = case.delays[lane]
-            for change, bits in changes.get(lane, []):
-                if change <= cycle:
-                    delay = bits
-            words.append(raw_word(case, lane, cycle, delay))
-        block.advance(SimpleNamespace(lane_words=words, fcmd=0, scl=1, sda=1, address=0))
-    return block.seen
-
-
-def first_after(cycle, phase_zero):
-    return cycle + 1 + (phase_zero - cycle - 1) % 8
 
 
 def swap_at(case, commit):
@@ -87,7 +48,7 @@ def build(case):
     change = case.frame_cycle(260) + 3
     changes = {0: [(change, 0 if lanes == 1 else 8)]}
     case.lane_delay(change, 0, changes[0][0][1])
-    seen = predict(case, changes, change + 400)
+    seen = case.predict_lanes(changes, change + 400)
     rephase = min(cycle for cycle, kind, _ in seen if kind == "rephase" and cycle > change)
     assert (rephase - case.phase_zero(0)) % 8 == 7, "the re-phase is not one cycle early"
     case.expect(rephase, "rephase")
@@ -100,17 +61,17 @@ def build(case):
     free = write_old_bank(case, free, 0, item, 0x2A)
 
     # Swap, then a RESYNC with frames of both banks in flight
-    swap = first_after(free + case.commit_delay(0) + 8, phase_zero)
+    swap = case.first_after(free + case.commit_delay(0) + 8, phase_zero)
     free = swap_at(case, swap - 1)
     case.expect(swap, "phase0")
     effect = case.fcmd(swap + BOTH_BANKS_AGE - EFFECT_DELAY - COMMAND_BITS + 1, "RESYNC") + EFFECT_DELAY
     assert effect == swap + BOTH_BANKS_AGE, "RESYNC off its cycle"
-    case.expect(first_after(effect, phase_zero), "phase0")
+    case.expect(case.first_after(effect, phase_zero), "phase0")
     free = write_old_bank(case, free, 1, item, 0x15)
 
     # Swap in the cycle of a RESYNC effect at phase 0, so it completes in ACQUIRE
     ready = case.fcmd_realign(effect + 100, -BOTH_BANKS_AGE % 8)
-    swap = first_after(max(free + case.commit_delay(0), ready + COMMAND_BITS + EFFECT_DELAY) + 8, phase_zero)
+    swap = case.first_after(max(free + case.commit_delay(0), ready + COMMAND_BITS + EFFECT_DELAY) + 8, phase_zero)
     free = swap_at(case, swap - 1)
     effect = case.fcmd(swap - EFFECT_DELAY - COMMAND_BITS + 1, "RESYNC") + EFFECT_DELAY
     assert effect == swap, "RESYNC off its cycle"
