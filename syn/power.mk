@@ -63,7 +63,7 @@ build/power-%/$(1)/bae_netlist_access.svh: build/power-%/$(1)/netlist.v build/ne
 	  --verilator $$(VERILATOR) --flattened $$< --icarus $$@ --units $$(@D)/units.txt
 
 build/power-%/$(1)/bae_netlist_tb.vvp: build/power-%/$(1)/netlist.v build/power-%/$(1)/bae_netlist_access.svh \
-    dv/netlist/bae_netlist_tb.sv
+    dv/netlist/bae_netlist_tb.sv dv/netlist/bae_netlist_words.svh dv/netlist/bae_netlist_run.svh
 	$$(call netlist_icarus,$$@,$$(@D),$$<)
 
 # The run is checked against the model as well, and its nets are then
@@ -157,9 +157,10 @@ build/classifier/power-%/$(1)/bae_classifier_netlist_access.svh: build/classifie
 	  --units $$(@D)/units.txt
 
 build/classifier/power-%/$(1)/bae_classifier_netlist_tb.vvp: build/classifier/power-%/$(1)/netlist.v \
-    build/classifier/power-%/$(1)/bae_classifier_netlist_access.svh dv/classifier/power/bae_classifier_netlist_tb.sv
+    build/classifier/power-%/$(1)/bae_classifier_netlist_access.svh dv/classifier/power/bae_classifier_netlist_tb.sv \
+    dv/netlist/bae_netlist_words.svh dv/netlist/bae_netlist_run.svh
 	@test -d "$$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
-	$$(IVERILOG) -g2012 -gno-specify -o $$@ -s bae_classifier_netlist_tb -I $$(@D) \
+	$$(IVERILOG) -g2012 -gno-specify -o $$@ -s bae_classifier_netlist_tb -I $$(@D) -I dv/netlist \
 	  dv/classifier/power/bae_classifier_netlist_tb.sv $$< $$(NETLIST_CELLS)/sg13g2_udp.v \
 	  $$(NETLIST_CELLS)/sg13g2_stdcell.v > $$(@D)/build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $$(@D)/build.log | tail -n 40; exit 1; }

@@ -159,12 +159,13 @@ build/netlist-%/icarus/$(NETLIST_UPSET_CASE)/result: build/netlist-%/icarus/bae_
 define netlist_icarus
 @mkdir -p $(dir $(1))
 @test -d "$(NETLIST_CELLS)" || { echo "no cell models; is PDK_ROOT set?"; exit 1; }
-$(IVERILOG) -g2012 -gno-specify -o $(1) -s bae_netlist_tb -I $(2) dv/netlist/bae_netlist_tb.sv \
+$(IVERILOG) -g2012 -gno-specify -o $(1) -s bae_netlist_tb -I $(2) -I dv/netlist dv/netlist/bae_netlist_tb.sv \
   $(3) $(NETLIST_CELLS)/sg13g2_udp.v $(NETLIST_CELLS)/sg13g2_stdcell.v > $(dir $(1))build.log 2>&1 \
   || { grep -v "sorry: ifnone" $(dir $(1))build.log | tail -n 40; exit 1; }
 endef
 
-build/netlist-%/x/bae_netlist_tb.vvp: build/netlist-%/netlist.v build/netlist-%/bae_netlist_access.svh dv/netlist/bae_netlist_tb.sv
+build/netlist-%/x/bae_netlist_tb.vvp: build/netlist-%/netlist.v build/netlist-%/bae_netlist_access.svh dv/netlist/bae_netlist_tb.sv \
+    dv/netlist/bae_netlist_words.svh dv/netlist/bae_netlist_run.svh
 	$(call netlist_icarus,$@,build/netlist-$*,$<)
 
 build/netlist-%/$(NETLIST_X_CASE)/result: build/netlist-%/x/bae_netlist_tb.vvp dv/tests/cases/$(NETLIST_X_CASE).py FORCE

@@ -55,32 +55,7 @@ module bae_classifier_netlist_tb;
   reg [3:0] port_bits[0:MAX_CYCLES-1];
   integer port_cycles = 0;
   integer total_cycles = -1;
-  string line;
-  integer position;
-
-  // Icarus compares a string character with a byte, not with a one-letter string
-  function automatic logic blank(input integer at);
-    return line[at] == 8'd32 || line[at] == 8'd9 || line[at] == 8'd10 || line[at] == 8'd13;
-  endfunction
-
-  function automatic string next_word();
-    integer start;
-    while (position < line.len() && blank(position)) position = position + 1;
-    if (position >= line.len() || line[position] == 8'd35) return "";
-    start = position;
-    while (position < line.len() && !blank(position)) position = position + 1;
-    return line.substr(start, position - 1);
-  endfunction
-
-  function automatic integer hex_value(input string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") text = text.substr(2, text.len() - 1);
-    return text.atohex();
-  endfunction
-
-  function automatic integer decimal_value(input string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") return hex_value(text);
-    return text.atoi();
-  endfunction
+  `include "bae_netlist_words.svh"
 
   // Build, length and preloads; the link words and transfers come with the ports
   task automatic read_scenario(input string path);
@@ -146,9 +121,6 @@ module bae_classifier_netlist_tb;
   integer unknown_cycles = 0;
   integer first_known = 0;
   integer decisions = 0;
-  integer vcd_start = -1;
-  integer vcd_cycles = 0;
-  string  vcd_path;
 
   initial begin
     string scenario_path;
@@ -158,20 +130,12 @@ module bae_classifier_netlist_tb;
     if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=PATH");
     if (!$value$plusargs("ports=%s", ports_path)) $fatal(1, "no +ports=PATH");
     if (!$value$plusargs("trace=%s", trace_path)) $fatal(1, "no +trace=PATH");
-    if ($value$plusargs("vcd=%s", vcd_path)) begin
-      void'($value$plusargs("vcd_start=%d", vcd_start));
-      void'($value$plusargs("vcd_cycles=%d", vcd_cycles));
-      if (vcd_start < 0 || vcd_cycles <= 0) begin
-        $fatal(1, "+vcd needs +vcd_start=CYCLE and +vcd_cycles=COUNT");
-      end
-    end
     read_scenario(scenario_path);
     read_ports(ports_path);
     if (port_cycles < total_cycles) begin
       $fatal(1, "ports: %0d cycles, the scenario runs %0d", port_cycles, total_cycles);
     end
-    if (vcd_start >= 0 && vcd_start + vcd_cycles > total_cycles)
-      $fatal(1, "dump window ends after the last cycle %0d", total_cycles - 1);
+    read_dump_window();
     trace_file = $fopen(trace_path, "w");
     if (trace_file == 0) $fatal(1, "cannot open %s", trace_path);
 
@@ -191,25 +155,9 @@ module bae_classifier_netlist_tb;
       link_word  <= port_word[next];
       {link_valid, link_sof, scl, sda} <= port_bits[next];
     end
-
-    // Activity window, from the edge that starts cycle vcd_start
-    if (vcd_start >= 0 && next == vcd_start) begin
-      $dumpfile(vcd_path);
-      dump_activity;
-    end
-    if (vcd_start >= 0 && next == vcd_start + vcd_cycles) $dumpoff;
   end
 
-  // Preload once the store has left reset, and the trace line of every
-  // cycle, taken in the middle of the cycle when the netlist has settled
-  always @(negedge clk) begin
-    if (rst_n && cycle == PRELOAD_CYCLE) preload_all();
-    if (edges > 0) begin
-      check_outputs();
-      write_trace_line();
-      if (cycle == total_cycles - 1) finish_run();
-    end
-  end
+  `include "bae_netlist_run.svh"
 
   task automatic check_outputs();
     if ((^{decision, sda_oe}) === 1'bx) begin
