@@ -668,9 +668,10 @@ def read_trace(path):
     return trace
 
 
-def check(scenario, trace, log=None):
-    """Runs the model over the trace; returns the block and every output mismatch."""
-    block = Block(scenario.shape, scenario.preloads, scenario.flips, log)
+def check(scenario, trace, log=None, block=None):
+    """Runs the model, or the given block, over the trace; returns the block and every output mismatch."""
+    if block is None:
+        block = Block(scenario.shape, scenario.preloads, scenario.flips, log)
     mismatches = []
     released = False
     previous = None

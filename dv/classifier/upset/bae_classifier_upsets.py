@@ -65,27 +65,7 @@ def read_upsets(path, scenario):
 def run_model(scenario, trace, register_upsets, log=None):
     """The model over the trace as classifier_model.check runs it, with the register flips counted."""
     block = UpsetBlock(scenario.shape, scenario.preloads, scenario.flips, register_upsets, log)
-    mismatches = []
-    released = False
-    previous = None
-    for line in trace:
-        if previous is not None and line.cycle != previous + 1:
-            raise UpsetError(f"trace cycle {line.cycle} follows {previous}")
-        previous = line.cycle
-        if line.cycle >= 0 and (line.valid, line.sof, line.word) != scenario.link_at(line.cycle):
-            raise UpsetError(f"cycle {line.cycle}: the trace's link inputs differ from the scenario")
-        if line.reset_n == 0:
-            block.apply_reset(line.cycle)
-        elif line.reset_n != 1:
-            raise UpsetError(f"cycle {line.cycle}: rst_ni {line.reset_n}")
-        released = released or line.reset_n == 1
-        if released:
-            for name, want, seen in (("decision", block.decision(), line.decision),
-                                     ("sda_oe", block.sda_oe(), line.sda_oe)):
-                if want != seen:
-                    mismatches.append((line.cycle, name, want, seen))
-        block.advance(line.cycle, line.valid, line.sof, line.word, line.scl, line.sda, line.address)
-    return block, mismatches
+    return model.check(scenario, trace, block=block)
 
 
 def report(block, mismatches, expectations, prefix):
