@@ -81,6 +81,17 @@ module bae_i2c_master #(
     set_times(500, 260, 50, 260, 500);
   endfunction
 
+  // Scenario timing in cycles: SCL low, SCL high, data delay, and the skew of
+  // SCL (negative) or SDA (positive). An empty list keeps the present timing.
+  function automatic void set_cycles(input int timing[$]);
+    if (timing.size() == 0) return;
+    scl_low    = timing[0];
+    scl_high   = timing[1];
+    data_delay = timing[2];
+    scl_skew   = (timing[3] < 0) ? -timing[3] : 0;
+    sda_skew   = (timing[3] > 0) ? timing[3] : 0;
+  endfunction
+
   initial begin
     master_scl = 1'b1;
     master_sda = 1'b1;

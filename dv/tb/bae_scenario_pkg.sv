@@ -67,4 +67,94 @@ package bae_scenario_pkg;
     texts.insert(position, text);
   endfunction
 
+  function automatic void check_build(input string words[$], input bit small_build);
+    expect_words(words, 2);
+    if (words[1] != (small_build ? "small" : "large")) begin
+      $fatal(1, "scenario: build %s on the %s testbench", words[1], small_build ? "small" : "large");
+    end
+  endfunction
+
+  // Length, bus timing, preloads and timed events, which every testbench reads
+  // the same way. Flips are deposited in the middle of their own cycle, and
+  // every other event is taken half a cycle early.
+  class scenario_schedule;
+    int    total_cycles = -1;
+    int    i2c_timing   [$];
+    int    preload_bank [$];
+    int    preload_item [$];
+    int    preload_value[$];
+    int    event_cycle  [$];
+    string event_text   [$];
+    int    flip_cycle   [$];
+    string flip_text    [$];
+    string flip_kinds   [$];
+
+    function new(input string kinds[$]);
+      flip_kinds = kinds;
+    endfunction
+
+    // Kept in file order within a cycle
+    function void add_event(input int at, input string text);
+      string words[$];
+      bit    flip = 1'b0;
+
+      split(text, words);
+      foreach (flip_kinds[k]) if (words.size() > 1 && words[0] == flip_kinds[k]) flip = 1'b1;
+      if (flip) insert_timed(flip_cycle, flip_text, at, text);
+      else insert_timed(event_cycle, event_text, at, text);
+    endfunction
+
+    // 0 for an item that the testbench reads itself
+    function bit read_item(input string words[$]);
+      case (words[0])
+        "cycles": begin
+          expect_words(words, 2);
+          total_cycles = number(words[1]);
+        end
+
+        "i2c_timing": begin
+          expect_words(words, 5);
+          i2c_timing = {number(words[1]), number(words[2]), number(words[3]), number(words[4])};
+        end
+
+        "preload": begin
+          expect_words(words, 4);
+          preload_bank.push_back(number(words[1]));
+          preload_item.push_back(number(words[2]));
+          preload_value.push_back(hex_number(words[3]));
+        end
+
+        "event": begin
+          string text;
+
+          if (words.size() < 3) $fatal(1, "scenario: event without a kind");
+          text = words[2];
+          for (int i = 3; i < words.size(); i++) text = {text, " ", words[i]};
+          if (number(words[1]) < 0) $fatal(1, "scenario: event before cycle 0");
+          add_event(number(words[1]), text);
+        end
+
+        // Checked by the model only
+        "expect": ;
+
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    function bit next_flip(input int cycle, output string text);
+      if (flip_cycle.size() == 0 || flip_cycle[0] > cycle) return 1'b0;
+      void'(flip_cycle.pop_front());
+      text = flip_text.pop_front();
+      return 1'b1;
+    endfunction
+
+    function bit next_event(input int cycle, output string text);
+      if (event_cycle.size() == 0 || event_cycle[0] != cycle) return 1'b0;
+      void'(event_cycle.pop_front());
+      text = event_text.pop_front();
+      return 1'b1;
+    endfunction
+  endclass
+
 endpackage

@@ -115,16 +115,9 @@ module bae_tb
   // Scenario
   typedef logic [CHANNELS-1:0][SAMPLE_W-1:0] frame_t;
 
+  scenario_schedule schedule = new('{"flip", "upset"});
   int total_cycles;
-  int event_cycle[$];
-  string event_text[$];
-  int flip_cycle[$];
-  string flip_text[$];
-  int preload_bank[$];
-  int preload_item[$];
-  int preload_value[$];
   int fcmd_phase;
-  int i2c_timing[$];
   int reset_until = 0;
   int lane_enable_writes = 0;
   int lane_enable_applied = 0;
@@ -136,15 +129,6 @@ module bae_tb
   event fcmd_request;
   int trace_file;
 
-  // Kept in file order within a cycle
-  function automatic void add_event(input int at, input string text);
-    if (text.substr(0, 4) == "flip " || text.substr(0, 5) == "upset ") begin
-      insert_timed(flip_cycle, flip_text, at, text);
-    end else begin
-      insert_timed(event_cycle, event_text, at, text);
-    end
-  endfunction
-
   function automatic void read_scenario(input string path);
     int file;
     string line;
@@ -154,27 +138,15 @@ module bae_tb
 
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "scenario: cannot open %s", path);
-    total_cycles = -1;
-    fcmd_phase   = 0;
+    fcmd_phase = 0;
 
     forever begin
       if ($fgets(line, file) == 0) break;
       split(line, words);
-      if (words.size() == 0) continue;
+      if (words.size() == 0 || schedule.read_item(words)) continue;
 
       case (words[0])
-        "build": begin
-          expect_words(words, 2);
-          if (words[1] != ((LANES == 1) ? "small" : "large")) begin
-            $fatal(1, "scenario: build %s on the %s testbench", words[1],
-                   (LANES == 1) ? "small" : "large");
-          end
-        end
-
-        "cycles": begin
-          expect_words(words, 2);
-          total_cycles = number(words[1]);
-        end
+        "build": check_build(words, LANES == 1);
 
         "lane": begin
           expect_words(words, 4);
@@ -200,43 +172,19 @@ module bae_tb
           end
         end
 
-        "preload": begin
-          expect_words(words, 4);
-          preload_bank.push_back(number(words[1]));
-          preload_item.push_back(number(words[2]));
-          preload_value.push_back(hex_number(words[3]));
-        end
-
         "fcmd_phase": begin
           expect_words(words, 2);
           fcmd_phase = number(words[1]) % FCMD_WORD_BITS;
         end
-
-        "i2c_timing": begin
-          expect_words(words, 5);
-          i2c_timing = {number(words[1]), number(words[2]), number(words[3]), number(words[4])};
-        end
-
-        "event": begin
-          string text;
-
-          if (words.size() < 3) $fatal(1, "scenario: event without a kind");
-          text = words[2];
-          for (int i = 3; i < words.size(); i++) text = {text, " ", words[i]};
-          if (number(words[1]) < 0) $fatal(1, "scenario: event before cycle 0");
-          add_event(number(words[1]), text);
-        end
-
-        // Checked by the model only
-        "expect": ;
 
         default: $fatal(1, "scenario: unknown item %s", words[0]);
       endcase
     end
     $fclose(file);
 
+    total_cycles = schedule.total_cycles;
     if (total_cycles < 0) $fatal(1, "scenario: no cycles given");
-    if (initial_enable != '1) add_event(0, $sformatf("lane_enable 0x%0h", initial_enable));
+    if (initial_enable != '1) schedule.add_event(0, $sformatf("lane_enable 0x%0h", initial_enable));
   endfunction
 
   // Main sequence
@@ -261,13 +209,7 @@ module bae_tb
     $assertoff;
 
     // Bus timing after the master has set its defaults
-    if (i2c_timing.size() != 0) begin
-      i2c_master.scl_low = i2c_timing[0];
-      i2c_master.scl_high = i2c_timing[1];
-      i2c_master.data_delay = i2c_timing[2];
-      i2c_master.scl_skew = (i2c_timing[3] < 0) ? -i2c_timing[3] : 0;
-      i2c_master.sda_skew = (i2c_timing[3] > 0) ? i2c_timing[3] : 0;
-    end
+    i2c_master.set_cycles(schedule.i2c_timing);
   end
 
   // Count, reset and trace at each edge. The time before the first rising
@@ -309,22 +251,19 @@ module bae_tb
   // store. Every other event is taken half a cycle early, so that the models
   // drive it from the edge that starts its cycle.
   always @(negedge clk) begin
+    string text;
+
     if (rst_n && (cycle == PRELOAD_CYCLE || (reset_until > 0 && cycle == reset_until + PRELOAD_CYCLE))) begin
       apply_preloads();
     end
-    while (flip_cycle.size() != 0 && flip_cycle[0] <= cycle) begin
-      void'(flip_cycle.pop_front());
-      run_event(flip_text.pop_front());
-    end
-    while (event_cycle.size() != 0 && event_cycle[0] == cycle + 1) begin
-      void'(event_cycle.pop_front());
-      run_event(event_text.pop_front());
-    end
+    while (schedule.next_flip(cycle, text)) run_event(text);
+    while (schedule.next_event(cycle + 1, text)) run_event(text);
   end
 
   task automatic apply_preloads();
-    foreach (preload_bank[i]) begin
-      store_backdoor.preload(preload_bank[i], preload_item[i], 8'(preload_value[i]));
+    foreach (schedule.preload_bank[i]) begin
+      store_backdoor.preload(schedule.preload_bank[i], schedule.preload_item[i],
+                             8'(schedule.preload_value[i]));
     end
   endtask
 

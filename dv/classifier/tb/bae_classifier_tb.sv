@@ -79,29 +79,13 @@ module bae_classifier_tb
     bae_pkg::bae_link_word_t word;
   } link_beat_t;
 
+  scenario_schedule schedule = new('{"flip"});
   int total_cycles;
   link_beat_t link_at[int];
-  int event_cycle[$];
-  string event_text[$];
-  int flip_cycle[$];
-  string flip_text[$];
-  int preload_bank[$];
-  int preload_item[$];
-  int preload_value[$];
-  int i2c_timing[$];
   int reset_until = 0;
   string i2c_requests[$];
   event i2c_request;
   int trace_file;
-
-  // Kept in file order within a cycle
-  function automatic void add_event(input int at, input string text);
-    if (text.substr(0, 4) == "flip ") begin
-      insert_timed(flip_cycle, flip_text, at, text);
-    end else begin
-      insert_timed(event_cycle, event_text, at, text);
-    end
-  endfunction
 
   function automatic void read_scenario(input string path);
     int file;
@@ -110,38 +94,14 @@ module bae_classifier_tb
 
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "scenario: cannot open %s", path);
-    total_cycles = -1;
 
     forever begin
       if ($fgets(line, file) == 0) break;
       split(line, words);
-      if (words.size() == 0) continue;
+      if (words.size() == 0 || schedule.read_item(words)) continue;
 
       case (words[0])
-        "build": begin
-          expect_words(words, 2);
-          if (words[1] != ((TREES == 16) ? "small" : "large")) begin
-            $fatal(1, "scenario: build %s on the %s testbench", words[1],
-                   (TREES == 16) ? "small" : "large");
-          end
-        end
-
-        "cycles": begin
-          expect_words(words, 2);
-          total_cycles = number(words[1]);
-        end
-
-        "i2c_timing": begin
-          expect_words(words, 5);
-          i2c_timing = {number(words[1]), number(words[2]), number(words[3]), number(words[4])};
-        end
-
-        "preload": begin
-          expect_words(words, 4);
-          preload_bank.push_back(number(words[1]));
-          preload_item.push_back(number(words[2]));
-          preload_value.push_back(hex_number(words[3]));
-        end
+        "build": check_build(words, TREES == 16);
 
         "link": begin
           link_beat_t beat;
@@ -154,24 +114,12 @@ module bae_classifier_tb
           link_at[number(words[1])] = beat;
         end
 
-        "event": begin
-          string text;
-
-          if (words.size() < 3) $fatal(1, "scenario: event without a kind");
-          text = words[2];
-          for (int i = 3; i < words.size(); i++) text = {text, " ", words[i]};
-          if (number(words[1]) < 0) $fatal(1, "scenario: event before cycle 0");
-          add_event(number(words[1]), text);
-        end
-
-        // Checked by the model only
-        "expect": ;
-
         default: $fatal(1, "scenario: unknown item %s", words[0]);
       endcase
     end
     $fclose(file);
 
+    total_cycles = schedule.total_cycles;
     if (total_cycles < 0) $fatal(1, "scenario: no cycles given");
   endfunction
 
@@ -191,13 +139,7 @@ module bae_classifier_tb
     #1ns;
     $assertoff;
 
-    if (i2c_timing.size() != 0) begin
-      i2c_master.scl_low = i2c_timing[0];
-      i2c_master.scl_high = i2c_timing[1];
-      i2c_master.data_delay = i2c_timing[2];
-      i2c_master.scl_skew = (i2c_timing[3] < 0) ? -i2c_timing[3] : 0;
-      i2c_master.sda_skew = (i2c_timing[3] > 0) ? i2c_timing[3] : 0;
-    end
+    i2c_master.set_cycles(schedule.i2c_timing);
   end
 
   // Count, reset, link and trace at each edge
@@ -230,23 +172,20 @@ module bae_classifier_tb
   // event is taken half a cycle early, so that it is driven from the edge
   // that starts its cycle.
   always @(negedge clk) begin
+    string text;
+
     if (rst_n && (cycle == PRELOAD_CYCLE ||
                   (reset_until > 0 && cycle == reset_until + PRELOAD_CYCLE))) begin
       apply_preloads();
     end
-    while (flip_cycle.size() != 0 && flip_cycle[0] <= cycle) begin
-      void'(flip_cycle.pop_front());
-      run_event(flip_text.pop_front());
-    end
-    while (event_cycle.size() != 0 && event_cycle[0] == cycle + 1) begin
-      void'(event_cycle.pop_front());
-      run_event(event_text.pop_front());
-    end
+    while (schedule.next_flip(cycle, text)) run_event(text);
+    while (schedule.next_event(cycle + 1, text)) run_event(text);
   end
 
   task automatic apply_preloads();
-    foreach (preload_bank[i]) begin
-      tree_backdoor.preload(preload_bank[i], preload_item[i], 8'(preload_value[i]));
+    foreach (schedule.preload_bank[i]) begin
+      tree_backdoor.preload(schedule.preload_bank[i], schedule.preload_item[i],
+                            8'(schedule.preload_value[i]));
     end
   endtask
 
