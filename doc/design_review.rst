@@ -39,27 +39,31 @@ whose covering test does not pass yet is also listed under known issues in the R
      - The framer's delay derives from one latency constant. Frames wait in a buffer and leave
        through an output register, word 0 at phase 5.
      - Latency measured on every frame by the link monitor and the model in every top-level case;
-       cases ``latency_offsets``, ``resync``, ``fast_reset``; latency assertion in the framer;
-       proof ``latency`` in ``make formal``
+       cases ``latency_offsets``, ``resync``, ``fast_reset``, ``buffer_order`` (re-phase) and
+       ``latest_lane_drops`` (large build); assertions ``a_word0_at_output_start`` and
+       ``a_fixed_latency`` in the framer; proofs ``latency.frames`` and ``latency.lane`` in
+       ``make formal``
    * - R3
      - Fast-command codes four bits apart can be rotations of IDLE. A line slipped by four bits
        then reads RESET every word and never drops lock.
      - major
      - Codes fixed in the specification and comma-free with margin, checked by enumeration.
-     - Unit test ``unit-fcmd`` (every pair and offset, slips 1 to 7 during commands)
+     - Unit test ``unit-fcmd`` (every pair and offset, slips 1 to 7 during commands); top-level
+       case ``fcmd_slip``
    * - R4
      - A Fast-mode Plus master changes SDA right after SCL falls. With equal filters the filtered
        SDA can move while the filtered SCL is still high, which looks like STOP or repeated START.
      - major
      - START and STOP are taken from SDA delayed by 125 ns. Data bits use the undelayed SDA.
      - Unit test ``unit-i2c`` (zero hold, skew of 1 to 3 cycles both ways, minimum START and STOP
-       timing)
+       timing); top-level case ``i2c_timing``
    * - R5
      - Loading weights over I2C in every top-level test puts CI far past ten minutes.
      - major
      - Tests preload the banks through signal paths into all three copies. Real bus loads stay in
        the I2C tests. Most top-level cases and the mutants run on the small build.
-     - Run time of ``make ci`` reported in the README; the large-bank load runs in ``make test-long``
+     - Run time of every step of ``make ci`` reported in the README, where the time over the aim
+       is a known issue; the large-bank load runs in ``make test-long``
    * - R6
      - A lane disabled because its link is dead flags every frame and runs its error counter.
      - minor
@@ -70,21 +74,25 @@ whose covering test does not pass yet is also listed under known issues in the R
        16-cycle bound.
      - minor
      - The second consecutive miss loads phase 0 at that marker directly.
-     - Unit test ``unit-sequencer`` (recovery from every state, first marker at cycle 7); proof
-       ``recovery`` in ``make formal``, with a cover of the worst case
+     - Unit test ``unit-sequencer`` (recovery from every state with the first marker at cycles 0
+       to 7); proofs ``recovery.small_prove`` and ``recovery.large_prove`` in ``make formal``, and
+       the worst case reached by ``recovery.small_cover``
    * - R8
      - A flip in a segment is cleared by an I2C write to another item of the segment before the
        scrubber comes, so the upset counter misses it.
      - minor
      - The counter advances whenever a segment is clocked while it has a mismatch.
-     - Unit test ``unit-store`` (flip cleared by a write is counted)
+     - Unit test ``unit-store`` (flip cleared by a write is counted); top-level case
+       ``upset_control`` (a flip next to an I2C weight write before the scrubber's visit, with
+       ``UPSETS`` read back)
    * - S1
      - With START and STOP taken from delayed SDA, a legal data change 60 ns before SCL rises
        reaches the delayed SDA while SCL is high and reads as START or STOP.
      - major
      - START and STOP count only if SCL was high at the undelayed SDA edge and is still high at
        the delayed edge.
-     - Unit test ``unit-i2c`` (data change 60 ns before SCL rises)
+     - Unit test ``unit-i2c`` (data changes 1 to 4 cycles before SCL rises); top-level case
+       ``i2c_data_setup``
    * - S2
      - Steady channel data such as ``0xA28`` in every channel makes every header read ``1010`` at
        one offset and ``0101`` one bit away, so a lane locks falsely or hunts forever.
@@ -128,7 +136,8 @@ whose covering test does not pass yet is also listed under known issues in the R
      - major
      - The framer starts a frame only while the sequencer's current view is in RUN.
      - Top-level case ``sequencer_illegal_state``; assertion ``a_start_in_run``; proofs
-       ``latency.frames`` and ``recovery`` with the stage controls free in the start state
+       ``latency.frames``, ``recovery.small_prove`` and ``recovery.large_prove`` with the stage
+       controls free in the start state
    * - T3
      - With clock gates closed during reset, a simulation from a random initial state whose
        internal resets start low never clears the gated flops.
@@ -141,7 +150,8 @@ whose covering test does not pass yet is also listed under known issues in the R
      - The specification's list of triplicated state does not name the stage control registers,
        so an upset test or an ``UPSETS`` model written from it would leave them out.
      - minor
-     - The Upsets section names them as self-correcting registers counted in ``UPSETS``.
+     - The Upsets section of the interface specification names them as self-correcting registers
+       counted in ``UPSETS``.
      - Top-level cases ``upset_stage_control``, ``upset_layer_transition`` and
        ``upset_injection``
    * - C1
@@ -201,7 +211,7 @@ whose covering test does not pass yet is also listed under known issues in the R
        gated.
      - minor
      - None needed. The sequencer is not clocked on change.
-     - Proof ``recovery`` (sequencer unchanged)
+     - Proofs ``recovery.small_prove`` and ``recovery.large_prove`` (sequencer unchanged)
    * - D1
      - With the assembly at age 30, the framer's lane-error flag, loaded at age 16 and replaced at
        age 24 by the next frame's, gives every frame the flag of the frame after it.
