@@ -5,15 +5,16 @@ Design review
 The architecture was reviewed twice before the RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the plan, the change made to
 the plan, and the test or run that shows the design handles it. The rows marked R come from the
-first review and the rows marked S from the second. The rows marked C come from a code review of the first landed RTL. The rows marked T come from the review of a
-later change, the stage control registers described in the Stage control document, which a reviewer
-who had no part in it checked against the specification before it was built. The rows marked U come
-from the same kind of review of the held registers clocked on change, described in the Power
-document. The rows marked D come from the review of the dense schedule described in the Dense
-schedule document, made on that page and the specification before the change was built. The
-rows marked K come from the review of the trigger classifier's plan, by a reviewer who had the
-requirements and both plans and no part in them, before its RTL was written. A row
-whose covering test does not pass yet is also listed under known issues in the README.
+first review and the rows marked S from the second. The rows marked C come from a code review of the
+first landed RTL. The rows marked T come from the review of a later change, the stage control
+registers described in the Stage control document, which a reviewer who had no part in it checked
+against the specification before it was built. The rows marked U come from the same kind of review
+of the held registers clocked on change, described in the Power document. The rows marked D come
+from the review of the dense schedule described in the Dense schedule document, made on that page
+and the specification before the change was built. The rows marked K come from the review of the
+trigger classifier's plan, by a reviewer who had the requirements and both plans and no part in
+them, before its RTL was written. A row whose covering test does not pass yet is also listed under
+known issues in the README.
 
 .. list-table::
    :header-rows: 1
