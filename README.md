@@ -286,7 +286,7 @@ the power ring's via stacks.
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
 | No proof covers the conv and dense layers. | The proofs treat the MAC array as a black box. The layers are checked by the MAC unit bench, the top-level cases and their assertions. |
 | The classifier's large recovery proof takes longer since the sequencer's state is clocked on change. | It took 110 s where it took 50 s under the same load, and 287 s under a heavier one, near its time limit of 300 s, which counts as a failure. A slower machine may need a longer limit. |
-| Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. The classifier's `TRIGGERS` upper bytes and byte 3 of `FRAMES` are never non-zero in CI. |
+| Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. Bytes 2 and 3 of the classifier's `TRIGGERS` and byte 3 of its `FRAMES` are never non-zero in CI. |
 | No top-level case makes the sequencer state illegal while a frame is being sent. | The case `sequencer_illegal_state` flips its copies only in cycles in which no frame is being sent, so the rule that a frame whose first word was already due still completes is checked by no case (`dv/README.rst`, section Upsets in the model). |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
 | The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
