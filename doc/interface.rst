@@ -492,6 +492,11 @@ FRAME_ZERO act, and any other word is invalid: it advances the fast-command erro
 the fast-command sticky flag. Eight consecutive invalid words drop the lock, and the decoder hunts
 again. Words seen while not locked never act and are not counted.
 
+``STATUS`` bit 3 shows the lock. Let *c* be the cycle in which the last bit of the fourth IDLE
+word (lock) or of the eighth invalid word (loss) is at ``fcmd_i``. The bit reads the new state
+from cycle *c* + 3 on, and a byte fetched in *c* + 2 or earlier returns the old one. Note that at
+a loss the bit falls one cycle before ``FCMD_ERRORS`` shows the eighth invalid word (*c* + 4).
+
 Effects
 -------
 

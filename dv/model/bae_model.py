@@ -33,6 +33,7 @@ FCMD_LOCK_WORDS = 4
 FCMD_UNLOCK_WORDS = 8
 FCMD_EFFECT_DELAY = 4
 FCMD_ERROR_DELAY = 3
+FCMD_STATUS_DELAY = 3
 FAST_RESET_CYCLES = 16
 
 # Reset synchronizer: state holds its reset value up to this many cycles
@@ -319,6 +320,8 @@ EXPECT_FIELDS = {
     "lane_error": 1,
     "lane_loss": 1,
     "fcmd_invalid": 0,
+    "fcmd_lock": 0,
+    "fcmd_loss": 0,
     "rephase": 0,
     "upset": 0,
 }
@@ -873,6 +876,8 @@ class Block:
     def reset_configuration(self):
         self.store.reset(self.scenario.preloads)
         self.fcmd.reset()
+        self.fcmd_status = False
+        self.fcmd_status_changes = {}
         self.i2c.reset()
         self.lane_enable = (1 << self.build.lanes) - 1
         self.marker_enable = self.lane_enable
@@ -936,7 +941,7 @@ class Block:
         elif address == REG_BUILD_LATENTS:
             value = build.latents
         elif address == REG_STATUS:
-            value = self.active_bank | (self.swap_pending << 1) | (int(self.run) << 2) | (int(self.fcmd.locked) << 3)
+            value = self.active_bank | (self.swap_pending << 1) | (int(self.run) << 2) | (int(self.fcmd_status) << 3)
         elif address == REG_STICKY:
             value = self.sticky
         elif address == REG_LANE_ENABLE:
@@ -1114,9 +1119,16 @@ class Block:
         elif decoded in ("invalid", "invalid_unlock"):
             self.raise_event(cycle + FCMD_ERROR_DELAY, "fcmd_invalid")
 
+        # STATUS shows a lock change from c + 3
+        if decoded in ("lock", "invalid_unlock"):
+            kind = "fcmd_lock" if decoded == "lock" else "fcmd_loss"
+            self.seen.add((cycle, kind, ()))
+            self.fcmd_status_changes[cycle + FCMD_STATUS_DELAY] = decoded == "lock"
+
         # Next cycle; the marker of the next cycle still sees this cycle's lane enables
         self.marker_enable = self.lane_enable
         self.update_registers(cycle)
+        self.fcmd_status = self.fcmd_status_changes.pop(following, self.fcmd_status)
         self.cycle = following
         if core_held:
             self.reset_core()

@@ -345,6 +345,20 @@ class BlockTest(unittest.TestCase):
             block.advance(self.line(block.cycle, bit))
         return block.cycle
 
+    def status_lock(self, block, cycle):
+        self.run_idle(block, cycle)
+        return block.read(model.REG_STATUS, cycle) >> 3 & 1
+
+    def test_decoder_lock_shows_from_c_plus_3(self):
+        block = self.block()
+        last_bit = self.run_commands(block, []) + 8 * model.FCMD_LOCK_WORDS - 1
+        self.assertEqual([self.status_lock(block, last_bit + delay) for delay in (1, 2, 3, 4)], [0, 0, 1, 1])
+        self.assertIn((last_bit, "fcmd_lock", ()), block.seen)
+
+        last_bit = self.run_commands_from(block, [0x00] * model.FCMD_UNLOCK_WORDS) - 1
+        self.assertEqual([self.status_lock(block, last_bit + delay) for delay in (1, 2, 3, 4)], [1, 1, 0, 0])
+        self.assertIn((last_bit, "fcmd_loss", ()), block.seen)
+
     def test_lane_lock_reports_the_next_cycle(self):
         block = self.block()
         block.apply_reset(-1)
