@@ -14,7 +14,7 @@ if [ "$block" = classifier ]; then
   data_files="bae_tree_evaluator:4 bae_score_unit:6"
 else
   control_files="bae_lane_rx bae_sequencer bae_weight_store bae_store_access bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
-  data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_framer"
+  data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_adder_tree bae_framer"
 fi
 
 # Fixed operator list, tried in this order on each drawn line
@@ -40,21 +40,50 @@ random_source() {
 }
 
 # Lines of a file as N:text, without those that only assertions compile: the
-# BAE_ASSERTIONS_ON blocks and every line of an assertion macro's call
+# BAE_ASSERTIONS_ON blocks and every line of an assertion macro's call. A
+# module's function that no other line calls goes with its body, so one that
+# only assertions call goes as well. A package's functions are called from
+# other files and all stay.
 logic_lines() {
-  awk '/^[[:space:]]*`ifdef BAE_ASSERTIONS_ON/ { skip = 1; depth = 0 }
+  awk '{ text[FNR] = $0 }
+    /^package / { package_file = 1 }
+    /^[[:space:]]*`ifdef BAE_ASSERTIONS_ON/ { skip = 1; depth = 0 }
     skip && /^[[:space:]]*`if(n?def)? / { depth++ }
-    skip && /^[[:space:]]*`endif/ { if (--depth == 0) { skip = 0; next } }
-    skip { next }
+    skip && /^[[:space:]]*`endif/ { if (--depth == 0) { skip = 0; out[FNR] = 1; next } }
+    skip { out[FNR] = 1; next }
     !call && /`BAE_ASSERT/ { call = 1; open = 0; opened = 0 }
     call {
       line = $0
       count = gsub(/\(/, "", line); open += count; if (count) opened = 1
       open -= gsub(/\)/, "", line)
       if (opened && open <= 0) call = 0
-      next
+      out[FNR] = 1
     }
-    { print FNR ":" $0 }' "$1"
+    END {
+      for (n = 1; n <= FNR && !package_file; n++) {
+        if (text[n] !~ /^[[:space:]]*function automatic/) continue
+        match(text[n], /[A-Za-z_][A-Za-z0-9_]*[[:space:]]*\(/)
+        name = substr(text[n], RSTART, RLENGTH - 1); sub(/[[:space:]]+$/, "", name)
+        functions++; function_name[functions] = name; first[functions] = n
+        for (last[functions] = n; last[functions] < FNR && text[last[functions]] !~ /endfunction/; last[functions]++) {}
+      }
+      do {
+        changed = 0
+        for (f = 1; f <= functions; f++) {
+          if (gone[f]) continue
+          called = 0
+          for (n = 1; n <= FNR && !called; n++) {
+            if (out[n] || (n >= first[f] && n <= last[f])) continue
+            if (text[n] ~ ("(^|[^A-Za-z0-9_$])" function_name[f] "[[:space:]]*\\(")) called = 1
+          }
+          if (!called) {
+            gone[f] = 1; changed = 1
+            for (n = first[f]; n <= last[f]; n++) out[n] = 1
+          }
+        }
+      } while (changed)
+      for (n = 1; n <= FNR; n++) if (!out[n]) print n ":" text[n]
+    }' "$1"
 }
 
 candidates() {
@@ -81,7 +110,7 @@ test_of() {
     bae_weight_store | bae_store_access | bae_weight_segment) echo unit-store ;;
     bae_fcmd_decoder) echo unit-fcmd ;;
     bae_i2c_bus | bae_i2c_regs) echo unit-i2c ;;
-    bae_conv_layer | bae_dense_layer | bae_mac_array) echo unit-mac ;;
+    bae_conv_layer | bae_dense_layer | bae_mac_array | bae_adder_tree) echo unit-mac ;;
     bae_link_receiver | bae_decision_sequencer) echo unit-classifier_control ;;
     bae_tree_store) echo unit-tree_store ;;
     bae_tree_evaluator | bae_score_unit) echo test-classifier-small-random_mix ;;
