@@ -52,6 +52,22 @@ TMPDIR=/tmp yosys -q -l "$work/probe.log" \
   >/dev/null 2>&1 && finish not-logic
 grep -q "${unit}_probe.sv:$target:" "$work/probe.log" || finish error
 
+# A line that is compiled but reaches no logic, such as one in a function that
+# only assertions call, leaves the elaborated unit as it was. Both copies are
+# read from files of the same name, so that their netlists can be compared as
+# text.
+mkdir -p "$work/gold" "$work/gate"
+cp "rtl/$unit.sv" "$work/gold/$unit.sv"
+python3 "$apply" "rtl/$unit.sv" "$line" "$old" "$new" "$work/gate/$unit.sv" >/dev/null || finish error
+root=$PWD
+for copy in gold gate; do
+  # shellcheck disable=SC2086
+  (cd "$work/$copy" && TMPDIR=/tmp yosys -q -l netlist.log \
+    -p "read_slang -D BAE_SMALL -I $root/rtl $(printf "$root/%s " $sources) $unit.sv --top $unit" \
+    -p "proc; flatten; opt_clean; write_verilog -noattr netlist.v" >/dev/null 2>&1) || finish error
+done
+cmp -s "$work/gold/netlist.v" "$work/gate/netlist.v" && finish not-logic
+
 cat >"$work/equivalent.ys" <<YOSYS
 read_slang -D BAE_SMALL -I rtl $sources rtl/$unit.sv --top $unit
 proc; flatten; opt_clean

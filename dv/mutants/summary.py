@@ -70,7 +70,8 @@ for line in equivalent_file.read_text().split('\n') if equivalent_file.exists() 
     listed[identifier] = reason
 proof_failures = {
     'unproved': 'the equiv passes left unproven cells',
-    'not-logic': 'its line is outside the logic that the proof reads (an assertion or a disabled ifdef)',
+    'not-logic': 'its line reaches none of the logic that the proof reads (an assertion, a disabled ifdef '
+                 'or a function that only assertions call)',
     'gone': 'its line is gone',
     'ambiguous': 'its line has moved and its text is on several lines',
     'timeout': 'the proof timed out',

@@ -164,7 +164,7 @@ a load of 15 to 35.
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass, the framer and input capture on this revision's RTL (table below). The MAC array and the weight store did not finish detailed routing (known issues) | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts | `make formal` |
 | coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds; 117 of 117 cover points hit, none excluded | `make coverage` |
-| mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, and rows 5, 28, 34, 60 and 61 survive and are proved equivalent to the unchanged RTL with Yosys, so none is waived. Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
+| mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, rows 5, 28, 34 and 60 survive and are proved equivalent to the unchanged RTL with Yosys, and row 61 is waived (known issues). Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
 ### Trigger classifier
 
@@ -278,7 +278,8 @@ the power ring's via stacks.
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this revision. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is covered by the unit test `stuck_gate`. |
-| Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks and every line of an assertion macro, and the row was kept as drawn. |
+| Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks, every line of an assertion macro and the functions that only assertions call, and the row was kept as drawn. |
+| Mutant row 61 of the autoencoder is waived. | Its line is in a dense-layer function that only an assertion calls, and the function returns the same value with the fault. The netlist of the mutant equals the unchanged one, so it can be neither killed nor proved. It was counted as proved until the proof compared the two netlists. |
 | Mutant row 43 of the classifier is waived. | It widens a padding slot of the tree store that nothing reads, and the equivalence proof cannot pair the extra flops, so it can be neither killed nor proved. |
 | No proof covers the conv and dense layers. | The proofs treat the MAC array as a black box. The layers are checked by the MAC unit bench, the top-level cases and their assertions. |
 | The classifier's large recovery proof takes longer since the sequencer's state is clocked on change. | It took 110 s where it took 50 s under the same load, and 287 s under a heavier one, near its time limit of 300 s, which counts as a failure. A slower machine may need a longer limit. |
