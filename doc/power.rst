@@ -1045,11 +1045,15 @@ Results
 -------
 
 The figures *before* are of the RTL before the changes below, with the netlists of ``make
-synth-classifier-small`` and ``make synth-classifier-large`` of that RTL. The figures *after*
-are of this revision. In every run the model matched all 1,099 decisions of the netlist, each 5
-cycles after word 7, of which 332 triggered in the small build and 331 in the large one, and every
-net but ``clk_i`` took its activity from the run. Power is in mW, split into clock and data as for
-the autoencoder.
+synth-classifier-small`` and ``make synth-classifier-large`` of that RTL. The figures *after* are
+of this revision. Both builds were synthesized on this RTL with ``make synth-classifier-small``
+and ``make synth-classifier-large``, and every flop of the copies is still in the netlist (15,345
+in the small build and 29,553 in the large one). ``make power-classifier-small`` and ``make
+power-classifier-large`` then measured each netlist as synthesized and at the placement start. In
+every run the model matched all 1,099 decisions of the netlist, each 5 cycles after word 7, of
+which 332 triggered in the small build and 331 in the large one, and every net but ``clk_i`` took
+its activity from the run. Power is in mW, split into clock and data as for the autoencoder. The
+figures *after* are given to three decimals, as OpenSTA's power per unit gives them.
 
 .. list-table:: Totals, ``make power-classifier-small`` and ``make power-classifier-large`` (mW)
    :header-rows: 1
@@ -1082,18 +1086,18 @@ the autoencoder.
    * - small
      - after
      - placement start
-     - 94,544
-     - 1.84
-     - 1.02
-     - 0.81
+     - 93,936
+     - 1.839
+     - 1.016
+     - 0.802
      - 1
    * - small
      - after
      - as synthesized
-     - 164,681
-     - 1.92
-     - 1.02
-     - 0.87
+     - 165,093
+     - 1.909
+     - 1.016
+     - 0.859
      - 1
    * - large
      - before
@@ -1111,12 +1115,31 @@ the autoencoder.
      - 1.43
      - 3.84
      - 2
+   * - large
+     - after
+     - placement start
+     - 183,666
+     - 3.175
+     - 1.134
+     - 1.997
+     - 2
+   * - large
+     - after
+     - as synthesized
+     - 369,311
+     - 5.029
+     - 1.134
+     - 3.820
+     - 2
 
-Both builds miss their targets. The small build draws 1.84 mW after the changes against 1 mW.
-The large build drew 3.50 mW before them against 2 mW, and it was not synthesized or measured on
-this revision. The changes are in units of the same size in both builds, so they should save it
-about as much as the small build (0.29 mW). In the large build the placement start has 188,372
-cells fewer than the netlist as synthesized, most of them buffers of ABC, and draws 1.85 mW less.
+Both builds miss their targets on this revision. At the placement start the small build draws
+1.839 mW against 1 mW, and the large build draws 3.175 mW against 2 mW. The changes below took
+the small build down from 2.13 mW and the large build from 3.50 mW.
+
+The netlist as synthesized still holds the buffers that synthesis inserted (81,944 of the small
+build's 165,093 cells and 208,516 of the large build's 369,311). OpenROAD removes them before it
+repairs the design for the placement start, which therefore has 71,157 cells fewer in the small
+build and 185,645 fewer in the large one, and draws 0.070 mW and 1.854 mW less.
 
 Budget per unit, small build
 ----------------------------
@@ -1132,58 +1155,58 @@ Budget per unit, small build
      - Data
      - Share
    * - Tree evaluator
-     - 12,332
-     - 0.60
-     - 0.06
-     - 0.54
+     - 12,287
+     - 0.600
+     - 0.058
+     - 0.538
      - 33%
    * - Decision sequencer
      - 957
-     - 0.39
-     - 0.36
-     - 0.03
+     - 0.394
+     - 0.361
+     - 0.033
      - 21%
    * - Link receiver
      - 327
-     - 0.34
-     - 0.23
-     - 0.11
+     - 0.337
+     - 0.228
+     - 0.109
      - 18%
    * - Tree store
-     - 73,903
-     - 0.30
-     - 0.25
-     - 0.04
+     - 73,334
+     - 0.301
+     - 0.246
+     - 0.039
      - 16%
    * - Score unit
      - 1,528
-     - 0.12
-     - 0.04
-     - 0.07
+     - 0.115
+     - 0.042
+     - 0.073
      - 6%
    * - I2C target and registers
-     - 5,479
-     - 0.07
-     - 0.06
-     - 0.01
+     - 5,485
+     - 0.068
+     - 0.058
+     - 0.009
      - 4%
    * - Reset synchronizer
      - 18
-     - 0.03
-     - 0.03
-     - 0.00
+     - 0.025
+     - 0.025
+     - 0.000
      - 1%
    * - Total
-     - 94,544
-     - 1.84
-     - 1.02
-     - 0.81
+     - 93,936
+     - 1.839
+     - 1.016
+     - 0.802
      - 100%
 
 Budget per unit, large build
 ----------------------------
 
-.. list-table:: Power per unit at the placement start, large build, before the changes (mW)
+.. list-table:: Power per unit at the placement start, large build, this revision (mW)
    :header-rows: 1
    :widths: 24 10 10 10 10 12
 
@@ -1194,52 +1217,52 @@ Budget per unit, large build
      - Data
      - Share
    * - Tree evaluator
-     - 33,155
-     - 1.79
-     - 0.12
-     - 1.67
-     - 51%
-   * - Decision sequencer
-     - 606
-     - 0.55
-     - 0.53
-     - 0.02
-     - 16%
+     - 30,505
+     - 1.759
+     - 0.115
+     - 1.633
+     - 55%
    * - Link receiver
      - 418
-     - 0.41
-     - 0.26
-     - 0.14
+     - 0.405
+     - 0.260
+     - 0.145
+     - 13%
+   * - Decision sequencer
+     - 956
+     - 0.393
+     - 0.361
+     - 0.033
      - 12%
    * - Tree store
-     - 143,420
-     - 0.33
-     - 0.25
-     - 0.04
-     - 9%
-   * - I2C target and registers
-     - 5,399
-     - 0.20
-     - 0.19
-     - 0.01
-     - 6%
+     - 143,707
+     - 0.330
+     - 0.254
+     - 0.044
+     - 10%
    * - Score unit
      - 2,650
-     - 0.20
-     - 0.06
-     - 0.13
+     - 0.195
+     - 0.062
+     - 0.132
      - 6%
+   * - I2C target and registers
+     - 5,412
+     - 0.069
+     - 0.058
+     - 0.010
+     - 2%
    * - Reset synchronizer
      - 18
-     - 0.03
-     - 0.03
-     - 0.00
+     - 0.025
+     - 0.025
+     - 0.000
      - 1%
    * - Total
-     - 185,666
-     - 3.50
-     - 1.43
-     - 2.02
+     - 183,666
+     - 3.175
+     - 1.134
+     - 1.997
      - 100%
 
 Budget per cell class, small build
@@ -1257,51 +1280,51 @@ Budget per cell class, small build
      - Share
    * - Flops of the triplicated copies
      - 15,345
-     - 0.64
-     - 0.58
-     - 0.06
+     - 0.644
+     - 0.579
+     - 0.057
      - 35%
    * - Combinational logic
-     - 61,584
-     - 0.47
-     - 0.00
-     - 0.46
+     - 61,507
+     - 0.465
+     - 0.000
+     - 0.456
      - 25%
    * - Clock gates
      - 216
-     - 0.28
-     - 0.27
-     - 0.01
+     - 0.277
+     - 0.268
+     - 0.009
      - 15%
    * - Flops outside the copies
      - 279
-     - 0.23
-     - 0.17
-     - 0.06
+     - 0.232
+     - 0.169
+     - 0.063
      - 13%
    * - Buffers and inverters
-     - 13,084
-     - 0.22
-     - 0.00
-     - 0.22
+     - 12,553
+     - 0.220
+     - 0.000
+     - 0.216
      - 12%
    * - Tie cells
      - 4,036
-     - 0.00
-     - 0.00
-     - 0.00
+     - 0.000
+     - 0.000
+     - 0.000
      - 0%
    * - Total
-     - 94,544
-     - 1.84
-     - 1.02
-     - 0.81
+     - 93,936
+     - 1.839
+     - 1.016
+     - 0.802
      - 100%
 
 Budget per cell class, large build
 ----------------------------------
 
-.. list-table:: Power per cell class at the placement start, large build, before the changes (mW)
+.. list-table:: Power per cell class at the placement start, large build, this revision (mW)
    :header-rows: 1
    :widths: 24 10 10 10 10 12
 
@@ -1312,118 +1335,138 @@ Budget per cell class, large build
      - Data
      - Share
    * - Combinational logic
-     - 119,769
-     - 1.24
-     - 0.00
-     - 1.22
-     - 35%
+     - 118,306
+     - 1.207
+     - 0.000
+     - 1.188
+     - 38%
    * - Flops of the triplicated copies
      - 29,553
-     - 0.98
-     - 0.90
-     - 0.06
-     - 28%
+     - 0.656
+     - 0.581
+     - 0.060
+     - 21%
    * - Buffers and inverters
-     - 28,909
-     - 0.63
-     - 0.00
-     - 0.62
-     - 18%
+     - 28,366
+     - 0.637
+     - 0.000
+     - 0.628
+     - 20%
    * - Flops outside the copies
      - 495
-     - 0.39
-     - 0.27
-     - 0.11
-     - 11%
+     - 0.384
+     - 0.272
+     - 0.113
+     - 12%
    * - Clock gates
-     - 216
-     - 0.27
-     - 0.26
-     - 0.01
-     - 8%
+     - 222
+     - 0.291
+     - 0.282
+     - 0.009
+     - 9%
    * - Tie cells
      - 6,724
-     - 0.00
-     - 0.00
-     - 0.00
+     - 0.001
+     - 0.000
+     - 0.000
      - 0%
    * - Total
-     - 185,666
-     - 3.50
-     - 1.43
-     - 2.02
+     - 183,666
+     - 3.175
+     - 1.134
+     - 1.997
      - 100%
 
 Changes
 -------
 
-Two changes of this revision cut the small build's power at the placement start from 2.13 to
-1.84 mW. Every decision stays bit-exact, the latency stays at 5 cycles after word 7, and every
-register that changed is still triplicated and corrected at the next edge after a flip.
+Two changes of this revision cut the power at the placement start from 2.13 to 1.839 mW in the
+small build and from 3.50 to 3.175 mW in the large one. Every decision stays bit-exact, the
+latency stays at 5 cycles after word 7, and every register that changed is still triplicated and
+corrected at the next edge after a flip.
 
 The decision sequencer's state (``u_state``, 51 bits) is now clocked on change. Its delay line
 moves in every cycle in which a token is in flight, so a frame of eight words changes it in five
-cycles and leaves it alone in three, even in back-to-back traffic. The sequencer drew 0.55 mW and
-draws 0.39 mW. Its recovery proof turns the copies' gates into enables, as it does for the
-receiver's word registers.
+cycles and leaves it alone in three, even in back-to-back traffic. The sequencer drew 0.548 mW in
+the small build and 0.55 mW in the large one, and draws 0.394 mW and 0.393 mW. Its recovery proof
+turns the copies' gates into enables, as it does for the receiver's word registers.
 
 The decision counters ``FRAMES`` and ``TRIGGERS`` shared one group clocked on change with their
 snapshots, so every decision clocked all 112 bits of each copy. Their lowest bytes now have a group
 of their own (``u_decision_counters``, 16 bits), and the upper bytes and snapshots another
 (``u_decision_high``, 96 bits), which is clocked only when a lowest byte wraps or is read. The
-register file drew 0.20 mW and draws 0.07 mW.
+register file drew 0.200 mW in the small build and 0.20 mW in the large one, and draws 0.068 mW
+and 0.069 mW. The other units moved by at most 0.04 mW between the netlists of a build.
 
-.. list-table:: Power per unit at the placement start, small build, before and after (mW)
+.. list-table:: Power per unit at the placement start, before and after (mW)
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 32 17 17 17 17
 
    * - Unit
-     - Before
-     - After
+     - Small, before
+     - Small, after
+     - Large, before
+     - Large, after
    * - Tree evaluator
      - 0.604
-     - 0.603
+     - 0.600
+     - 1.79
+     - 1.759
    * - Decision sequencer
      - 0.548
+     - 0.394
+     - 0.55
      - 0.393
    * - Link receiver
      - 0.337
      - 0.337
+     - 0.41
+     - 0.405
    * - Tree store
      - 0.304
-     - 0.300
+     - 0.301
+     - 0.33
+     - 0.330
    * - I2C target and registers
      - 0.200
+     - 0.068
+     - 0.20
      - 0.069
    * - Score unit
      - 0.115
      - 0.115
+     - 0.20
+     - 0.195
    * - Reset synchronizer
      - 0.025
      - 0.025
+     - 0.03
+     - 0.025
    * - Total
      - 2.132
-     - 1.843
+     - 1.839
+     - 3.50
+     - 3.175
 
 Where the rest goes
 -------------------
 
-More than half of the small build's power after the changes is clock power, most of it in
+More than half of the small build's power is clock power (1.016 of 1.839 mW), most of it in
 registers that reload while they change or in gates that take the clock in every cycle. The
 receiver's state (``u_control``, 13 bits) changes in every cycle of back-to-back frames, so its 39
-copy flops reload at every edge (0.17 mW). The sequencer still clocks its 153 copy flops in five
-cycles of eight (0.36 mW). The tree store's 180 copy gates take the clock in every cycle, although
-their segments are clocked only by a write or a repair (0.19 mW), and its scrub pointer counts in
-every cycle (0.07 mW).
+copy flops reload at every edge. The sequencer still clocks its 153 copy flops in five cycles of
+eight (0.361 mW of clock power). The tree store's 180 copy gates take the clock in every cycle,
+although their segments are clocked only by a write or a repair, and its scrub pointer counts in
+every cycle. The store draws 0.246 mW of clock power, and the clock gates of the whole classifier
+0.277 mW.
 
-The data power is mostly the tree evaluator's (0.54 mW, and 1.67 mW in the large build). Every
+The data power is mostly the tree evaluator's (0.538 mW, and 1.633 mW in the large build). Every
 feature bit that changes reaches the feature multiplexers of all 112 nodes, whose selects are
-static, and the 4-input multiplexers (0.24 mW) and the buffers that fan the features out (0.17 mW)
-take most of it. Each feature bit changes at most once per frame, whether the receiver loads the
-frame word by word or all at once, so a single load of the features would not reduce this. The
-large build has twice the nodes and twice the features, and its evaluator alone draws 1.79 mW of
-the 2 mW target.
+static, and the multiplexers and the buffers that fan the features out take most of it. Each
+feature bit changes at most once per frame, whether the receiver loads the frame word by word or
+all at once, so a single load of the features would not reduce this. The large build has twice the
+nodes and twice the features, and its evaluator alone draws 1.759 mW of the 2 mW target.
 
-The figures of single registers and cell types in this section were summed from OpenSTA's power
-per instance in the same ``make power-classifier-small`` run, grouped by instance path and cell
-type.
+The split of the evaluator's data power by cell type was summed from OpenSTA's power per instance
+in a ``make power-classifier-small`` run on an earlier synthesis of this RTL, and was not repeated
+on the netlists above.
