@@ -174,22 +174,20 @@ a load of 15 to 35.
 | throughput | one frame every 8 cycles, none lost | back-to-back frames at full rate, every frame decided | `make test-classifier` (case `back_to_back`) |
 | accuracy | every decision field bit-exact to the model | every field of every cycle matches the NumPy model in every case, both builds | `make test-classifier` |
 | upset tolerance, RTL | no wrong decision, every flip corrected within 64 cycles | one flip every 200 cycles into every protected group, 144 flips in shower traffic with an autoencoder swap (small build), and random and directed flips in both builds: every decision matches, `UPSETS` counts every flip, and every flip is corrected within its bound (one cycle in a register, 32 cycles in a tree copy) | `make test-classifier` (cases `upset_injection`, `random_mix_upsets`, `flips_in_flight`, `upset_last_word`) |
-| upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large, on the RTL before the sequencer and counter change below: 222 copies, 159 flips, 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
-| start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large, on the RTL before the change: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large: 225 copies, as many as the RTL has, 159 flips (80 register, 79 tree item), 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
+| start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.84 mW (1.92 mW as synthesized), missed. Large, on the RTL before the change: 3.50 mW (5.35 mW as synthesized), missed | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +8.09 ns. After buffering, setup +8.11 ns at the slow corner and hold +0.023 ns at the fast corner, with an ideal clock | `make synth` |
-| timing, large build | 64 MHz at both corners after buffering | on the RTL before the change: as synthesized setup -59.6 ns (unbuffered high-fanout nets); after buffering setup +6.62 ns slow, hold +0.023 ns fast (ideal clock) | `make synth` |
-| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept. The power run's netlist came from another synthesis of the same RTL and has 164,681 cells. Large, on the RTL before the change: 374,038 cells, 30,048 flops, 222 copies | `make synth` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.839 mW (1.909 mW as synthesized), missed. Large: 3.175 mW (5.029 mW as synthesized), missed | `make power` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +8.09 ns. After buffering, setup +8.11 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -57.6 ns on unbuffered high-fanout nets. After buffering, setup +6.88 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept, 93,936 cells at the placement start. Large 369,311 cells (208,516 of them synthesis buffers), 30,048 flops, 225 copies kept, 183,666 cells at the placement start | `make synth`, `make power` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 29,753 cells on the RTL before the sequencer and counter change. Routed globally without overflow with setup slack +0.25 ns at the slow corner, and detailed routing did not finish (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131). All 38 cover points are hit | `make coverage` |
 | mutants killed | 20 drawn, at most 2 waived in the table | 20 rows: 18 killed, row 56 proved equivalent, row 43 waived (known issues) | `make mutants` |
 
-The change that the classifier's large build was not measured with clocks the decision sequencer's
-state only when it changes and gives the lowest bytes of the frame and trigger counters a group of
-their own (`doc/power.rst`, section Trigger classifier). The large build's synthesis takes over two
-hours on a loaded machine and was not repeated on this revision.
+Every classifier figure above is of this revision, apart from the layout at 4 trees, which ran on
+the RTL before the decision sequencer's state was clocked on change.
 
 ### CI
 
@@ -271,8 +269,8 @@ the power ring's via stacks.
 | The weight store's layout is not complete. | Three attempts. The third, with 40% reserved in global routing, routed globally without overflow with setup slack +0.03 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 21,773 violations after the first iteration, with 0.33 m of its 2.29 m of wire on Metal4 and Metal5, and 10,337 at 90% of the second when it was stopped for time. If the `upset_o` path fails after routing, it must be registered in the RTL. The run predates the store access module, which was proved equivalent to the code it replaced. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,903 of the small build's 94,544 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
-| The classifier misses both power targets. Small: 1.84 mW against 1 mW. Large: 3.50 mW against 2 mW, on the RTL before the sequencer and counter change. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build). The tree evaluator draws 0.60 mW of what remains, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
-| The classifier's large build has not been synthesized, measured or tested as a netlist on this revision. | Its synthesis took over two hours on the loaded machine. Its figures are from the RTL before the sequencer and counter change. |
+| The classifier misses both power targets. Small: 1.839 mW against 1 mW. Large: 3.175 mW against 2 mW. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
+| Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout, which would repair it, did not finish (known issue above). |
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
