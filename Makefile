@@ -8,6 +8,15 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# Compiler cache for the C++ of every Verilator build, found by Verilator's
+# own makefile through OBJCACHE. Each testbench and each mutant copy compiles
+# the same runtime library, which is then taken from the cache. The mutant
+# copies inherit the folder, so they share the cache of the calling tree.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 .PHONY: all lint lint-verilator lint-slang elab ci clean
 
 all: lint elab test
@@ -46,7 +55,6 @@ $(addprefix elab-,$(LINT_LISTS)): elab-%:
 include dv/coverage/coverage.mk
 include dv/tests.mk
 include dv/classifier/tests.mk
-test: test-classifier
 include $(wildcard dv/unit/*/unit.mk)
 $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_TARGET_RULE,$(unit))))
 
@@ -57,20 +65,42 @@ $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_TARGET_RULE,$(unit))))
 -include formal/formal.mk
 include dv/mutants/mutants.mk
 
-# Everything CI runs; each step reports, and the run fails if any step fails.
-# Coverage comes right after test, whose runs and data it reuses.
-CI_STEPS ?= lint elab test coverage formal mutants
+# Everything CI runs. The steps share one make and its job slots, so that
+# the long ones start at once and the short ones fill the gaps. Each step's
+# output goes to its own log, which is printed whole when the step ends.
+# Coverage starts when test is done, whose runs and data it reuses.
+CI_STEPS ?= test mutants formal lint elab coverage
 CI_JOBS ?= $(shell nproc)
+CI_BUILD := $(BUILD_DIR)/ci
+
+.PHONY: $(addprefix ci-,$(CI_STEPS))
 
 ci:
-	@passed=0; failed=0; \
+	@rm -rf $(CI_BUILD)
+	@mkdir -p $(CI_BUILD)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(CI_JOBS) FORMAL_JOBS= MUTANT_JOBS= $(addprefix ci-,$(CI_STEPS)); \
+	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  echo "=== $$step"; \
-	  if $(MAKE) --no-print-directory -j $(CI_JOBS) $$step; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "=== $$step FAILED"; fi; \
+	  if [ "$$(cat $(CI_BUILD)/$$step.status 2>/dev/null)" = passed ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
-	echo "ci: $$passed passed, $$failed failed"; \
+	echo "ci: $$passed passed, $$failed failed in $$(($$(date +%s) - start)) s with $(CI_JOBS) jobs"; \
 	test $$failed -eq 0
+
+ci-coverage: $(filter ci-test,$(addprefix ci-,$(CI_STEPS)))
+
+# One step, then its log under a lock, so that two steps ending together
+# do not mix their lines
+$(addprefix ci-,$(CI_STEPS)): ci-%:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_BUILD)/$*.log 2>&1; then status=passed; else status=failed; fi; \
+	seconds=$$(($$(date +%s) - start)); \
+	echo $$status > $(CI_BUILD)/$*.status; \
+	{ echo "=== $*"; cat $(CI_BUILD)/$*.log; \
+	  if [ $$status = passed ]; then echo "--- $* took $$seconds s"; \
+	  else echo "=== $* FAILED after $$seconds s"; fi; } > $(CI_BUILD)/$*.report; \
+	flock $(CI_BUILD)/print.lock cat $(CI_BUILD)/$*.report
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -151,15 +151,37 @@ echo "$$passed passed, $$failed failed"; \
 test $$failed -eq 0 && test $$passed -gt 0
 endef
 
-# Every unit test and top-level case in one make, so they all run in
-# parallel. The top-level runs go first, because the large testbench takes
-# longest to build.
+# Runs that take longest, as their result files. They start first, and
+# after them every run of the large testbench, whose build is the longest.
+TEST_FIRST ?= build/tests/small/i2c_bank_load_standard/result build/tests/small/i2c_bank_load_fmplus/result
+
+# Puts the results in $$results in that order
+define FIRST_RESULTS
+first=""; large=""; rest=""; \
+for result in $$results; do \
+  case " $(TEST_FIRST) " in *" $$result "*) first="$$first $$result"; continue ;; esac; \
+  case $$result in build/tests/large/*) large="$$large $$result" ;; *) rest="$$rest $$result" ;; esac; \
+done; \
+results="$$first $$large $$rest"
+endef
+
+# Every unit test, top-level case and classifier run in one make, so they
+# all run in parallel, then the classifier's summary and the autoencoder's
 test:
 	@top="$(TOP_RUNS)"; \
 	test -n "$$top" || { echo "no top-level runs from dv/tests/cases"; exit 1; }; \
-	results="$$top $(UNIT_RESULTS)"; \
+	runs="$(CLS_RUNS)"; \
+	test -n "$$runs" || { echo "no classifier runs from $(CLS_CASE_DIR)"; exit 1; }; \
+	classifier="build/classifier/model-test/result $$runs"; \
+	results="$$top $(UNIT_RESULTS) $$classifier"; \
+	$(FIRST_RESULTS); \
 	$(RUN_RESULTS); \
-	$(RESULT_SUMMARY)
+	status=0; \
+	results="$$classifier"; \
+	( $(CLS_SUMMARY) ) || status=1; \
+	results="$$top $(UNIT_RESULTS)"; \
+	( $(RESULT_SUMMARY) ) || status=1; \
+	exit $$status
 
 unit:
 	@results="$(UNIT_RESULTS)"; \

@@ -5,6 +5,9 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_BUILD := build/formal
 FORMAL_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
+# Jobs of the runs, or the job slots of the calling make when empty
+FORMAL_JOB_FLAGS = $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS))
+
 # Proofs, as <sby file>.<task>, one a line
 FORMAL_PROOFS := \
   tmr_reg.copy0 \
@@ -182,8 +185,8 @@ endef
 # Parallel runs, then the closing line
 define FORMAL_RUN
 	@start=$$(date +%s); \
-	$(FORMAL_MAKE) -k -j $(FORMAL_JOBS) $(call FORMAL_FIRST_RESULTS,$(1)) || true; \
-	echo "formal runs took $$(($$(date +%s) - start)) s with $(FORMAL_JOBS) jobs"
+	$(FORMAL_MAKE) -k $(FORMAL_JOB_FLAGS) $(call FORMAL_FIRST_RESULTS,$(1)) || true; \
+	echo "formal runs took $$(($$(date +%s) - start)) s with $(or $(FORMAL_JOBS),shared) jobs"
 	@$(call FORMAL_SUMMARY,$(1))
 endef
 

@@ -64,25 +64,29 @@ $$($(PYTHON) $(CLS_SCENARIO) --runs $(addprefix $(CLS_CASE_DIR)/,$(addsuffix .py
   | while read -r run; do echo "build/classifier/tests/$$run/result"; done)
 endef
 
-# Runs listed as classifier/<build>/<case> in dv/tests/known_failures.txt are
-# reported without failing. A missing result (testbench not built) fails.
+# Counts the classifier results in $$results. Runs listed as
+# classifier/<build>/<case> in dv/tests/known_failures.txt are reported
+# without failing. A missing result (testbench not built) fails.
+define CLS_SUMMARY
+passed=0; failed=0; known=0; \
+for result in $$results; do \
+  name=classifier/$${result#build/classifier/tests/}; name=$${name%/result}; \
+  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
+  elif grep -q "^$$name " dv/tests/known_failures.txt 2>/dev/null; then \
+    known=$$((known + 1)); echo "known failure: $$name"; \
+  else failed=$$((failed + 1)); echo "failed: $${result%/result}"; fi; \
+done; \
+echo "$$known known failures (dv/tests/known_failures.txt)"; \
+echo "$$passed passed, $$failed failed"; \
+test $$failed -eq 0 && test $$passed -gt 0
+endef
+
 test-classifier:
 	@runs="$(CLS_RUNS)"; \
 	test -n "$$runs" || { echo "no classifier runs from $(CLS_CASE_DIR)"; exit 1; }; \
 	results="build/classifier/model-test/result $$runs"; \
-	for result in $$results; do rm -f $$result $${result%/result}/coverage.dat; done; \
-	$(MAKE) --no-print-directory -k $(RUN_JOBS) $$results || true; \
-	passed=0; failed=0; known=0; \
-	for result in $$results; do \
-	  name=classifier/$${result#build/classifier/tests/}; name=$${name%/result}; \
-	  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
-	  elif grep -q "^$$name " dv/tests/known_failures.txt 2>/dev/null; then \
-	    known=$$((known + 1)); echo "known failure: $$name"; \
-	  else failed=$$((failed + 1)); echo "failed: $${result%/result}"; fi; \
-	done; \
-	echo "$$known known failures (dv/tests/known_failures.txt)"; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0 && test $$passed -gt 0
+	$(RUN_RESULTS); \
+	$(CLS_SUMMARY)
 
 # Cases on the autoencoder testbench with the classifier on its link, and
 # upset cases on this testbench with the upset injector bound into it

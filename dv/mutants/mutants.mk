@@ -4,6 +4,7 @@ MUTANT_UNITS ?= bae_lane_rx bae_input_capture bae_sequencer bae_weight_store bae
   bae_link_receiver bae_decision_sequencer bae_tree_store bae_tree_evaluator bae_score_unit \
   bae_classifier_regs
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOB_FLAGS = $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD_DIR)/mutants
 
@@ -74,8 +75,9 @@ mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "mutants: no rows in $(MUTANT_TABLE)"; exit 1; }
 	@rm -rf $(MUTANT_BUILD)/results
 	@start=$$(date +%s); \
-	$(MUTANT_MAKE) -k -j $(MUTANT_JOBS) $(MUTANT_EQUIVALENT_RESULTS) $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) || true; \
-	echo "mutant runs took $$(($$(date +%s) - start)) s with $(MUTANT_JOBS) jobs"
+	$(MUTANT_MAKE) -k $(MUTANT_JOB_FLAGS) $(MUTANT_EQUIVALENT_RESULTS) $(MUTANT_BASE_RESULTS) $(MUTANT_RESULTS) \
+	  || true; \
+	echo "mutant runs took $$(($$(date +%s) - start)) s with $(or $(MUTANT_JOBS),shared) jobs"
 	@python3 dv/mutants/summary.py --base $(MUTANT_BASE_RESULTS) --rows $(MUTANT_RESULTS) \
 	  --equivalent $(MUTANT_EQUIVALENT_RESULTS)
 
