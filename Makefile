@@ -8,10 +8,10 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Compiler cache for the C++ of every Verilator build, found by Verilator's
-# own makefile through OBJCACHE. Each testbench and each mutant copy compiles
-# the same runtime library, which is then taken from the cache. The mutant
-# copies inherit the folder, so they share the cache of the calling tree.
+# Compiler cache for Verilator's C++, which its makefile takes from OBJCACHE.
+# Every testbench and mutant copy compiles the same runtime library, so all
+# but the first take it from the cache. The folder is an absolute path, so
+# that the mutant copies share it.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
