@@ -90,6 +90,10 @@ ci:
 
 ci-coverage: $(filter ci-test,$(addprefix ci-,$(CI_STEPS)))
 
+# The proofs have a time limit, so they run first with the job slots to
+# themselves
+$(filter-out ci-formal,$(addprefix ci-,$(CI_STEPS))): $(filter ci-formal,$(addprefix ci-,$(CI_STEPS)))
+
 # One step, then its log under a lock, so that two steps ending together
 # do not mix their lines
 $(addprefix ci-,$(CI_STEPS)): ci-%:
