@@ -191,14 +191,14 @@ the RTL before the decision sequencer's state was clocked on change.
 
 ### CI
 
-`.ci/run` passes on this revision's tests in 5,701 s (lint 1,035 s, elab 343 s, test 3,307 s,
-coverage 6 s, formal 188 s, mutants 821 s) on 8 cores, while a large synthesis, two large power
-runs, three layouts and several netlist runs shared the machine at a load of 15 to 35. An
-earlier revision's CI took 1,465 s on a quieter machine. The test step holds 146 runs of
-`make test`'s own list (126 autoencoder cases and the unit tests of both blocks) and 36
-classifier runs, the formal step 83 runs and the mutant step 50 rows (43 killed, 6 proved
-equivalent, 1 waived). The aim is about half an hour on 8 cores. The run above started before
-the last change of the case `upset_injection`, which passes in both builds on its own.
+`.ci/run` passes on this revision in 2,239 s on 8 cores. `make ci` runs the proofs first with
+the job slots to themselves (formal, 239 s), then lint (137 s), elaboration (81 s), the mutants
+(1,674 s) and the tests (1,993 s) side by side in one make of 8 jobs, and coverage (7 s) once the
+tests are done. Two large power runs and a large netlist build shared the machine, at a load of 8
+to 14. The test step holds 160 runs of the autoencoder's list (140 top-level runs of its cases in
+their builds and 20 unit test runs of both blocks) and 52 classifier runs, the formal step 83 runs,
+and the mutant step 50 rows (43 killed, 5 proved equivalent, 2 waived). The aim is about half an
+hour on 8 cores.
 
 ### Synthesis by unit
 
@@ -289,5 +289,5 @@ the power ring's via stacks.
 | No top-level case makes the sequencer state illegal while a frame is being sent. | The case `sequencer_illegal_state` flips its copies only in cycles in which no frame is being sent, so the rule that a frame whose first word was already due still completes is checked by no case (`dv/README.rst`, section Upsets in the model). |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
 | The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
-| `.ci/run` took 5,701 s on 8 cores under a load of 15 to 35, over the aim of about half an hour. | Lint and elaboration alone took 23 minutes, against about one on an idle machine, because the layout and synthesis runs beside it had a higher priority. The test step grew by 29 datapath runs. It was not timed on an idle machine. |
+| `.ci/run` took 2,239 s on 8 cores beside two large power runs, over the aim of about half an hour. | It was not timed on an idle machine or on 2 cores. The mutant and test steps set its length, and within the tests the builds of the two large testbenches and the small build's standard-mode bank load. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
