@@ -156,11 +156,11 @@ a load of 15 to 35.
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every case, both builds, no known failure | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, as many as the RTL has, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts | `make netlist-test NETLIST_BUILDS="small large"` |
-| start from X, netlist | every control output known after reset | small: passes. Large: not run on this revision, because its Icarus build ran out of memory beside the other runs. It passed on release 1.0 | `make netlist-test` |
+| start from X, netlist | every control output known after reset | both builds pass: every output known from the first cycle of reset and 48 frames bit-exact, on the netlists of this revision. In the large build the copy list finds 390 copies, as many as the RTL has | `make netlist-test NETLIST_X_BUILDS="small large"` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 34.22 mW before the issue-cycle sums, missed, not measured on this revision. Release 1.0: 41.56 mW | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +6.64 ns. After buffering, setup +6.57 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -79.8 ns on unbuffered high-fanout nets. After buffering, setup +2.29 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate. The copy check of `make synth-large` ran out of memory beside the other runs and was run again alone on the same netlist | `make synth` |
+| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass, the framer and input capture on this revision's RTL (table below). The MAC array and the weight store did not finish detailed routing (known issues) | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts | `make formal` |
 | coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
@@ -274,7 +274,6 @@ the power ring's via stacks.
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
-| The large autoencoder's start-from-X check was not run on this revision. | Its Icarus build of the 825,638-cell netlist ran out of memory beside the other runs. It passed on release 1.0. `make synth-large`'s own copy check ran out of memory too and was run again by hand on the same netlist (390 copies, as many as the RTL has). |
 | `make synth` takes over an hour for the large autoencoder and over two hours for the large classifier, and `make power` over an hour per netlist for the large autoencoder. | Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 450,000 to 830,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this revision. |
