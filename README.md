@@ -269,14 +269,14 @@ the power ring's via stacks.
 | The large autoencoder's netlist as synthesized has no power figure on release 1.0 or before the issue-cycle sums. | Its runs had not finished when the figures were taken. The placement start, which decides the target, was measured both times. |
 | The MAC array's layout is not complete. | Four runs, the last two with 40% of every routing layer reserved in global routing (the platform's script reserved 5%, which left the earlier runs with thousands of Metal2 shorts). On this revision it routes globally without overflow with setup slack +1.59 ns, but its detailed router had 18,636 violations after the first iteration and was stopped for time in the second. On the RTL before the issue-cycle sums it had 17,643 after the first, mostly Metal2 spacing and shorts, with little wire on Metal4 and Metal5. Fewer wires into the array (a bank select in the store) is the next step, and it changes the control distribution, so it needs a review before it is built. |
 | The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 23,193 violations after the first iteration and was stopped for time in the second. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
-| The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,903 of the small build's 94,544 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
+| The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
 | The classifier misses both power targets. Small: 1.839 mW against 1 mW. Large: 3.175 mW against 2 mW. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
 | Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout, which would repair it, did not finish (known issue above). |
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
-| `make synth` takes over an hour for the large autoencoder and over two hours for the large classifier, and `make power` over an hour per netlist for the large autoencoder. | Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 450,000 to 830,000 cells. |
+| `make synth` takes over an hour for the large autoencoder and `make power` about an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 71 minutes and the large classifier's 24 minutes, beside other runs, and took over two hours each on a more loaded machine. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 426,000 to 826,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Neither was run on this revision. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
