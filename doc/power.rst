@@ -998,9 +998,211 @@ taken.
 
 The held activations took the MAC array from 35.51 to 29.89 mW. The flops outside the copies
 still draw 12.69 mW, most of it clock power in the MAC array's pipeline, and the issue-cycle sums
-remove 1,187 of the large build's flops (``make synth-large``: 65,072 flops against 66,259). The
-large build was not measured with them, because its synthesis and each power run take over an
-hour on this machine.
+remove 1,187 of the large build's flops (``make synth-large``: 65,072 flops against 66,259).
+Section Large build on this revision gives the large build with them.
+
+Large build on this revision
+============================
+
+``make power-large`` was run on this revision, with the sums in the issue cycle, on the netlist of
+``make synth-large`` (825,638 cells as synthesized). For the placement start OpenROAD removed
+439,138 buffers, and ``repair_design`` inserted 39,458 on 27,214 nets, which left 426,131 cells.
+The model checked the run bit for bit over 1,100 frames, and the 1,098 frames with a good lane had
+a latency of 40 cycles. Every net but ``clk_i`` took its activity from the run (426,238 of 426,239
+nets).
+
+The large build draws 29.926 mW at the placement start and misses its target of 25 mW by
+4.926 mW. Of the total, 19.892 mW is internal power, 9.946 mW switching power and 0.088 mW
+leakage.
+The netlist as synthesized was not measured on this revision, because its run had not finished
+when these figures were taken.
+
+.. list-table:: Totals, large build, this revision (mW)
+   :header-rows: 1
+   :widths: 22 22 12 11 11 11 11
+
+   * - Netlist
+     - Make target
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Target
+   * - placement start
+     - ``make power-large``
+     - 426,131
+     - 29.926
+     - 8.963
+     - 20.874
+     - 25
+
+.. list-table:: Power per unit, large build, placement start, this revision (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10
+
+   * - Unit
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - MAC array
+     - 163,416
+     - 25.594
+     - 6.091
+     - 19.478
+   * - Input capture
+     - 5,392
+     - 2.390
+     - 1.591
+     - 0.797
+   * - Output framer
+     - 3,085
+     - 0.728
+     - 0.335
+     - 0.392
+   * - Sequencer
+     - 587
+     - 0.519
+     - 0.467
+     - 0.052
+   * - Weight store
+     - 248,384
+     - 0.376
+     - 0.263
+     - 0.053
+   * - Fast-command decoder
+     - 452
+     - 0.246
+     - 0.143
+     - 0.103
+   * - Reset synchronizers
+     - 32
+     - 0.050
+     - 0.050
+     - 0.000
+   * - I2C target
+     - 4,783
+     - 0.024
+     - 0.023
+     - 0.000
+   * - Total
+     - 426,131
+     - 29.926
+     - 8.963
+     - 20.874
+
+.. list-table:: Power per cell class, large build, placement start, this revision (mW)
+   :header-rows: 1
+   :widths: 24 10 10 10 10
+
+   * - Class
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - Logic
+     - 300,949
+     - 12.573
+     - 0.000
+     - 12.532
+   * - Flops outside the copies
+     - 4,853
+     - 8.095
+     - 6.443
+     - 1.650
+   * - Buffers and inverters
+     - 58,094
+     - 6.426
+     - 0.000
+     - 6.410
+   * - Flops of the triplicated copies
+     - 60,219
+     - 2.070
+     - 1.782
+     - 0.258
+   * - Clock gates
+     - 304
+     - 0.762
+     - 0.738
+     - 0.024
+   * - Tie cells
+     - 1,712
+     - 0.000
+     - 0.000
+     - 0.000
+   * - Total
+     - 426,131
+     - 29.926
+     - 8.963
+     - 20.874
+
+The next table compares the units with release 1.0 (section Results) and with the RTL before the
+sums moved into the issue cycle (section Large build before the issue-cycle sums), all at the
+placement start.
+
+.. list-table:: Power per unit, large build, placement start (mW)
+   :header-rows: 1
+   :widths: 28 18 24 18
+
+   * - Unit
+     - Release 1.0
+     - Before the issue-cycle sums
+     - This revision
+   * - MAC array
+     - 35.51
+     - 29.89
+     - 25.594
+   * - Input capture
+     - 3.57
+     - 2.38
+     - 2.390
+   * - Output framer
+     - 1.27
+     - 0.74
+     - 0.728
+   * - Sequencer
+     - 0.52
+     - 0.52
+     - 0.519
+   * - Weight store
+     - 0.38
+     - 0.37
+     - 0.376
+   * - Fast-command decoder
+     - 0.25
+     - 0.25
+     - 0.246
+   * - Reset synchronizers
+     - 0.05
+     - 0.05
+     - 0.050
+   * - I2C target
+     - 0.02
+     - 0.02
+     - 0.024
+   * - Total
+     - 41.56
+     - 34.22
+     - 29.926
+
+The issue-cycle sums took the large build from 34.22 to 29.926 mW, and nearly all of the saving is
+in the MAC array, which went from 29.89 to 25.594 mW. Its clock power fell from 10.14 to 6.091 mW
+and its data power only from 19.72 to 19.478 mW. The placement start has 1,187 flops fewer outside
+the copies (4,853 against 6,040), as ``make synth-large`` gave, and these flops draw 8.095 mW where
+they drew 12.69 mW, 1.650 mW of it data power against 2.48 mW. The logic and the buffers draw 0.59
+mW more than before, which takes back most of that data power saving. The clock gates draw 0.762 mW
+against 1.04 mW. Every unit other than the MAC array moved by at most 0.02 mW. Against release 1.0
+the build draws 11.634 mW less, and the MAC array saves 9.916 mW of it, input capture 1.180 mW and
+the framer 0.542 mW.
+
+The MAC array still draws 86% of the total, and most of it is now data power. The logic and the
+buffers and inverters draw 18.999 mW between them, and the data power of the MAC array alone
+(19.478 mW) is more than three quarters of the target. The clock power of the whole block is 8.963
+mW, 6.443 mW of it in the flops outside the copies. The MAC array's whole clock power (6.091 mW) is
+only a little more than the 4.926 mW by which the target is missed, so gating alone can hardly meet
+it, and the data power of the multipliers and adder trees has to come down as well. As in the small
+build, the activity comes from a simulation without delays and counts no glitches, so the data
+power of the adder trees in silicon will be higher than these figures.
 
 Trigger classifier
 ==================
