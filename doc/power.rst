@@ -1007,15 +1007,19 @@ Large build on this revision
 ``make power-large`` was run on this revision, with the sums in the issue cycle, on the netlist of
 ``make synth-large`` (825,638 cells as synthesized). For the placement start OpenROAD removed
 439,138 buffers, and ``repair_design`` inserted 39,458 on 27,214 nets, which left 426,131 cells.
-The model checked the run bit for bit over 1,100 frames, and the 1,098 frames with a good lane had
-a latency of 40 cycles. Every net but ``clk_i`` took its activity from the run (426,238 of 426,239
-nets).
+The model checked both runs bit for bit over 1,100 frames, and the 1,098 frames with a good lane
+had a latency of 40 cycles. Every net but ``clk_i`` took its activity from the run (426,238 of
+426,239 nets at the placement start and 825,745 of 825,746 as synthesized).
 
 The large build draws 29.926 mW at the placement start and misses its target of 25 mW by
 4.926 mW. Of the total, 19.892 mW is internal power, 9.946 mW switching power and 0.088 mW
 leakage.
-The netlist as synthesized was not measured on this revision, because its run had not finished
-when these figures were taken.
+
+The netlist as synthesized draws 41.437 mW and misses the target as well. It still holds the
+buffers of synthesis, and its 458,371 buffers and inverters draw 18.389 mW against 6.426 mW at the
+placement start. The placement start has 399,507 cells fewer and draws 11.511 mW less,
+while the clock power is 8.963 mW in both netlists. As synthesized the MAC array draws 35.916 mW
+and the weight store 1.516 mW.
 
 .. list-table:: Totals, large build, this revision (mW)
    :header-rows: 1
@@ -1034,6 +1038,13 @@ when these figures were taken.
      - 29.926
      - 8.963
      - 20.874
+     - 25
+   * - as synthesized
+     - ``make power-large``
+     - 825,638
+     - 41.437
+     - 8.963
+     - 32.327
      - 25
 
 .. list-table:: Power per unit, large build, placement start, this revision (mW)
