@@ -156,7 +156,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, as many as the RTL has, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | both builds pass: every output known from the first cycle of reset and 48 frames bit-exact, on the netlists of this revision. In the large build the copy list finds 390 copies, as many as the RTL has | `make netlist-test NETLIST_X_BUILDS="small large"` |
-| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 29.926 mW, missed (34.22 mW before the issue-cycle sums, 41.56 mW on release 1.0) | `make power` |
+| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 29.926 mW (41.437 mW as synthesized), missed. 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +6.64 ns. After buffering, setup +6.57 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -79.8 ns on unbuffered high-fanout nets. After buffering, setup +2.29 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
@@ -266,7 +266,7 @@ the power ring's via stacks.
 |---|---|
 | The large autoencoder misses its power target of 25 mW. It draws 29.926 mW at the placement start, against 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0. | Two attempts since the large build was first measured. The first held the activations in the dense layer, loaded the framer's output register once per frame and merged input capture's stage groups (34.22 mW). The second moved the conv and dense sums into the issue cycle (29.926 mW). The MAC array draws 25.594 mW of the rest, 19.478 mW of it data power in its adder trees, multipliers and weight multiplexers, and the flops outside the copies draw 6.443 mW of clock power (`doc/power.rst`, section Large build on this revision). |
 | The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
-| The large autoencoder's netlist as synthesized has no power figure on release 1.0 or before the issue-cycle sums. | Its runs had not finished when the figures were taken. The placement start, which decides the target, was measured both times. |
+| The large autoencoder's netlist as synthesized has no power figure on release 1.0 or before the issue-cycle sums. | Its runs had not finished when those figures were taken. The placement start, which decides the target, was measured both times, and on this revision both netlists were measured. |
 | The MAC array's layout is not complete. | Four runs, the last two with 40% of every routing layer reserved in global routing (the platform's script reserved 5%, which left the earlier runs with thousands of Metal2 shorts). On this revision it routes globally without overflow with setup slack +1.59 ns, but its detailed router had 18,636 violations after the first iteration and was stopped for time in the second. On the RTL before the issue-cycle sums it had 17,643 after the first, mostly Metal2 spacing and shorts, with little wire on Metal4 and Metal5. Fewer wires into the array (a bank select in the store) is the next step, and it changes the control distribution, so it needs a review before it is built. |
 | The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 23,193 violations after the first iteration and was stopped for time in the second. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
