@@ -252,8 +252,7 @@ that release.
 The cells and slacks of the three incomplete layouts are from global routing, with wires
 estimated from the global routes, and are the worst of the data paths. In the MAC array and the
 weight store, recovery and removal on the reset pass with at least +7.80 ns and +0.29 ns. Their
-detailed routing was stopped for time
-in its second iteration (known issues). The MAC array,
+detailed routing was stopped for time in its second iteration (known issues). The MAC array,
 the weight store and the classifier are placed at 25% utilization and 35% placement density and
 reserve 40% of every routing layer in global routing (`syn/config.mk`), the other units at 40%
 utilization and the platform's density. The reset synchronizers and the fast-command decoder sit
