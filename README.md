@@ -251,8 +251,8 @@ that release.
 
 The cells and slacks of the three incomplete layouts are from global routing, with wires
 estimated from the global routes, and are the worst of the data paths. In the MAC array and the
-weight store, recovery and removal on the reset pass with at least +7.80 ns and +0.29 ns. Their
-detailed routing was stopped for time in its second iteration (known issues). The MAC array,
+weight store, recovery and removal on the reset pass with at least +7.80 ns and +0.29 ns. None
+of the three has a finished detailed routing (known issues). The MAC array,
 the weight store and the classifier are placed at 25% utilization and 35% placement density and
 reserve 40% of every routing layer in global routing (`syn/config.mk`), the other units at 40%
 utilization and the platform's density. The reset synchronizers and the fast-command decoder sit
@@ -266,8 +266,8 @@ the power ring's via stacks.
 | The large autoencoder misses its power target of 25 mW. It draws 29.926 mW at the placement start, against 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0. | Two attempts since the large build was first measured. The first held the activations in the dense layer, loaded the framer's output register once per frame and merged input capture's stage groups (34.22 mW). The second moved the conv and dense sums into the issue cycle (29.926 mW). The MAC array draws 25.594 mW of the rest, 19.478 mW of it data power in its adder trees, multipliers and weight multiplexers, and the flops outside the copies draw 6.443 mW of clock power (`doc/power.rst`, section Large build on this revision). |
 | The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
 | The large autoencoder's netlist as synthesized has no power figure on release 1.0 or before the issue-cycle sums. | Its runs had not finished when those figures were taken. The placement start, which decides the target, was measured both times, and on this revision both netlists were measured. |
-| The MAC array's layout is not complete. | Four runs, the last two with 40% of every routing layer reserved in global routing (the platform's script reserved 5%, which left the earlier runs with thousands of Metal2 shorts). On this revision it routes globally without overflow with setup slack +1.59 ns, but its detailed router had 18,636 violations after the first iteration and was stopped for time in the second. On the RTL before the issue-cycle sums it had 17,643 after the first, mostly Metal2 spacing and shorts, with little wire on Metal4 and Metal5. Fewer wires into the array (a bank select in the store) is the next step, and it changes the control distribution, so it needs a review before it is built. |
-| The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router had 23,193 violations after the first iteration and was stopped for time in the second. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
+| The MAC array's layout is not complete. | Four runs, the last two with 40% of every routing layer reserved in global routing (the platform's script reserved 5%, which left the earlier runs with thousands of Metal2 shorts). On this revision it routes globally without overflow with setup slack +1.59 ns, and its detailed router went from 18,636 violations after the first iteration to none after the fifth. The antenna repair that follows had found 33 antenna violations and was rerouting them, so the run had no finished routing, DRC or timing report when these figures were taken. On the RTL before the issue-cycle sums it had 17,643 after the first, mostly Metal2 spacing and shorts, with little wire on Metal4 and Metal5. Fewer wires into the array (a bank select in the store) is the next step, and it changes the control distribution, so it needs a review before it is built. |
+| The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router went from 23,193 violations after the first iteration to none after the fifth. The antenna repair that follows had found 34 antenna violations and was rerouting them, so the run had no finished routing, DRC or timing report when these figures were taken. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
 | The classifier misses both power targets. Small: 1.839 mW against 1 mW. Large: 3.175 mW against 2 mW. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
