@@ -43,12 +43,17 @@ module bae_lane_rx
     LANE_HUNT, OFFSET_W'(0), RUN_W'(0), SKIP_AFTER_RESET, BAD_HEADERS_W'(0), BAD_FRAMES_W'(0), 1'b0
   };
 
+  // Bytes of the previous raw word
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BYTES = LANE_WORD_W / BYTE_W;
+
   // Raw words and aligner
   logic [LANE_WORD_W-1:0] raw_q;
   logic [LANE_WORD_W-1:0] previous_q;
   logic [2*LANE_WORD_W-1:0] window;
   logic [LANE_WORD_W-1:0] aligned_d;
   logic [LANE_WORD_W-1:0] aligned_q;
+  logic [OFFSET_W-1:0] offset_d;
   logic [OFFSET_W-1:0] offset_q;
 
   assign window = {previous_q, raw_q};
@@ -56,21 +61,48 @@ module bae_lane_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_q      <= '0;
-      previous_q <= '0;
-      aligned_q  <= '0;
+      raw_q     <= '0;
+      aligned_q <= '0;
     end else begin
-      raw_q      <= word_i;
-      previous_q <= raw_q;
-      aligned_q  <= aligned_d;
+      raw_q     <= word_i;
+      aligned_q <= aligned_d;
     end
+  end
+
+  // Previous raw word, one gate per byte
+  // The aligned word takes bit b of the previous raw word only at an offset
+  // above b, so a byte loads only while the offset of the next cycle reads it,
+  // and at offset 0 the whole word holds. The enable compares offset_d, not
+  // offset_q, so that a byte is already current in the first cycle after a slip.
+  for (genvar b = 0; b < BYTES; b++) begin : g_previous
+    logic byte_clock;
+    logic [BYTE_W-1:0] byte_q;
+
+    bae_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .enable_i(offset_d > OFFSET_W'(b * BYTE_W)),
+        .gclk_o  (byte_clock)
+    );
+
+    always_ff @(posedge byte_clock or negedge rst_ni) begin
+      if (!rst_ni) begin
+        byte_q <= '0;
+      end else begin
+        byte_q <= raw_q[b*BYTE_W+:BYTE_W];
+      end
+    end
+
+    assign previous_q[b*BYTE_W+:BYTE_W] = byte_q;
+
+    `BAE_ASSERT(a_previous_current,
+                offset_q > OFFSET_W'(b * BYTE_W) |-> byte_q == $past(raw_q[b*BYTE_W+:BYTE_W]),
+                clk_i, rst_ni)
   end
 
   // Lock state
   bae_lane_state_e state_d;
   bae_lane_state_e state_q;
   logic [STATE_W-1:0] state_vote;
-  logic [OFFSET_W-1:0] offset_d;
   logic [RUN_W-1:0] run_d;
   logic [RUN_W-1:0] run_q;
   logic [PHASE_W-1:0] word_d;
