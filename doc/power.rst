@@ -1215,6 +1215,122 @@ it, and the data power of the multipliers and adder trees has to come down as we
 build, the activity comes from a simulation without delays and counts no glitches, so the data
 power of the adder trees in silicon will be higher than these figures.
 
+Previous raw word by byte
+=========================
+
+Most of the clock power left in input capture goes into the three registers of each lane that load
+in every cycle, the raw word, the previous raw word and the aligned word. The other datapath
+registers load once per frame behind the gates of the word stage, and the lock state and the lane
+check are clocked on change. The table gives the registers of the small build's single lane, with
+the share of cycles in which they are clocked and the value changes per flop and cycle in the
+activity of ``make power-small``, before the change below.
+
+.. list-table:: Registers of input capture, small build
+   :header-rows: 1
+   :widths: 34 10 26 20
+
+   * - Register
+     - Flops
+     - Clocked
+     - Changes per flop and cycle
+   * - Raw word
+     - 32
+     - Every cycle
+     - 0.30
+   * - Previous raw word
+     - 31
+     - Every cycle
+     - 0.30
+   * - Aligned word
+     - 28
+     - Every cycle
+     - 0.34
+   * - Deskew delay word
+     - 28
+     - 1 cycle in 8
+     - 0.04
+   * - Capture slots
+     - 128
+     - 1 cycle in 8 each
+     - 0.06
+   * - Operand register
+     - 128
+     - 1 cycle in 8
+     - 0.06
+   * - Word count, 3 copies
+     - 9
+     - Every cycle
+     - 0.58
+   * - Word stage controls, 3 copies
+     - 18
+     - Every cycle
+     - 0.33
+   * - Lock state, 3 copies
+     - 57
+     - On change
+     - under 0.001
+   * - Sampled lane enables and good flags, 3 copies
+     - 6
+     - On change
+     - under 0.001
+   * - Frame lane-error flag
+     - 1
+     - Every cycle
+     - under 0.001
+
+At offset *o* the aligned word reads only bits *o* - 1 down to 0 of the previous raw word, yet all
+of its flops loaded in every cycle. They now sit behind four clock gates, one per byte, and byte
+*b* loads only while the offset of the next cycle is above 8 *b*. A lane at offset 0 holds the
+whole word, and a lane at offset 20 loads bytes 0 to 2. The gates take the next offset of the lock
+group (``offset_d``), so that after a slip the byte that the new offset reads is already current in
+its first cycle. The assertion ``a_previous_current`` checks every byte that the offset reads. The
+offset is voted before it reaches the gates, as it is before it reaches the shifter, and the bytes
+are datapath like the word they replace. The aligned word, the ports and the timing are as before.
+
+The lanes of ``power_shower`` lock at offset 0, so in that run the previous raw word holds
+throughout. The table gives ``make power-small`` at the placement start before and after the
+change, each on its own ``make synth-small`` netlist.
+
+.. list-table:: Previous raw word by byte, small build, placement start (mW)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Unit
+     - Before
+     - Clock
+     - Data
+     - After
+     - Clock
+     - Data
+   * - Input capture
+     - 0.967
+     - 0.599
+     - 0.368
+     - 0.815
+     - 0.490
+     - 0.324
+   * - Whole block
+     - 7.619
+     - 3.338
+     - 4.269
+     - 7.469
+     - 3.229
+     - 4.228
+
+Input capture draws 0.152 mW less, 0.109 mW of it clock power. Its data power falls by 0.044 mW as
+well, because the held bytes and the shifter inputs they drive no longer change. The other units
+moved by at most 0.001 mW. As synthesized, the block draws 7.463 mW against 7.611 mW. The model
+checked both runs bit for bit over 1,100 frames, and the 1,098 frames with a good lane had a
+latency of 40 cycles. ``make synth-small`` kept the 466 flops of input capture.
+
+At offsets spread evenly over 0 to 31, a lane would hold 12.2 of the 31 flops on average and keep
+2.4 of its 4 gates open, so in a chip whose lanes lock at arbitrary offsets we expect about a third
+of the saving measured here. The large build has a receiver per lane, and its three lanes also
+lock at offset 0 in ``power_shower``. We therefore expect about three times the small build's
+saving there, 0.46 mW, which would take input capture from 2.390 to about 1.93 mW and the block
+from 29.926 to about 29.47 mW at the placement start. ``make power-large`` was not run on this
+change.
+
 Trigger classifier
 ==================
 
