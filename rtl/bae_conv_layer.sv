@@ -32,8 +32,6 @@ module bae_conv_layer
   localparam int unsigned PART_BITS = $clog2(PARTS);
   localparam int unsigned ROWS = 2 * FILTERS;
   localparam int unsigned ROW_W = TAPS * WEIGHT_W;
-  localparam int unsigned PAIRS = (TAPS + 1) / 2;
-  localparam int unsigned PAIR_W = PRODUCT_W + 1;
   localparam int unsigned TREE_STAGE = CONV_ISSUE_START + 1;
   localparam int unsigned RESULT_STAGE = CONV_RESULT_START - 1;
   localparam bae_seq_t RESET_VIEW = '0;
@@ -46,8 +44,6 @@ module bae_conv_layer
   localparam int unsigned SLOTS_PER_GATE = group_size(CONV_PER_CYCLE, 1, 3);
   localparam int unsigned ISSUE_GATES = (CONV_PER_CYCLE + SLOTS_PER_GATE - 1) / SLOTS_PER_GATE;
 
-  typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef pair_t [PAIRS-1:0] pairs_t;
   typedef logic [ROW_W-1:0] row_t;
 
   // Channel under a tap, or -1 in the padding
@@ -161,10 +157,11 @@ module bae_conv_layer
   end
 
   // Multiplier slots
-  logic         [         PARTS-1:0]           part_select_d;
-  logic         [CONV_PER_CYCLE-1:0]           slot_mismatch;
-  bae_product_t [CONV_PER_CYCLE-1:0][TAPS-1:0] product;
-  logic         [CONV_PER_CYCLE-1:0][TAPS-1:0] tap_live;
+  logic        [         PARTS-1:0]           part_select_d;
+  logic        [CONV_PER_CYCLE-1:0]           slot_mismatch;
+  bae_act_t    [CONV_PER_CYCLE-1:0][TAPS-1:0] tap_activation;
+  bae_weight_t [CONV_PER_CYCLE-1:0][TAPS-1:0] tap_weight;
+  logic        [CONV_PER_CYCLE-1:0][TAPS-1:0] tap_live;
 
   assign part_select_d = part_select(seq_next_i);
 
@@ -209,7 +206,8 @@ module bae_conv_layer
 
         assign active = |activation;
         assign weight = active ? weight_row[t] : '0;
-        assign product[j][t] = $signed({1'b0, activation}) * weight;
+        assign tap_activation[j][t] = activation;
+        assign tap_weight[j][t] = weight;
         assign tap_live[j][t] = active;
 
 `ifdef BAE_ASSERTIONS_ON
@@ -230,7 +228,8 @@ module bae_conv_layer
                         activation == view_activation && weight == view_weight_row[t],
                     clk_i, rst_ni)
       end else begin : g_padding
-        assign product[j][t]  = '0;
+        assign tap_activation[j][t] = '0;
+        assign tap_weight[j][t] = '0;
         assign tap_live[j][t] = 1'b0;
       end
     end
@@ -238,32 +237,22 @@ module bae_conv_layer
     `BAE_ASSERT(a_part_follows_view, part_select_q == part_select(view_q), clk_i, rst_ni)
   end
 
-  // Products and their sums. The sum of a slot is the balanced tree of its
-  // products, added pairwise at the first level.
+  // Products and their sums, one MAC row per slot
   logic                               issue_valid_d;
   logic          [   ISSUE_GATES-1:0] issue_mismatch;
   logic          [   ISSUE_GATES-1:0] issue_live_q;
   logic          [CONV_PER_CYCLE-1:0] slot_live;
-  pairs_t        [CONV_PER_CYCLE-1:0] pair;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_d;
   bae_conv_acc_t [CONV_PER_CYCLE-1:0] sum_q;
 
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_sum_slot
-    for (genvar i = 0; i < PAIRS; i++) begin : g_pair
-      if (2 * i + 1 < TAPS) begin : g_add
-        assign pair[j][i] = pair_t'(product[j][2*i]) + pair_t'(product[j][2*i+1]);
-      end else begin : g_pass
-        assign pair[j][i] = pair_t'(product[j][2*i]);
-      end
-    end
-
-    bae_adder_tree #(
-        .LEAVES(PAIRS),
-        .LEAF_W(PAIR_W),
+    bae_mac_row #(
+        .LEAVES(TAPS),
         .SUM_W (CONV_ACC_W)
     ) u_sum (
-        .leaf_i(pair[j]),
-        .sum_o (sum_d[j])
+        .activation_i(tap_activation[j]),
+        .weight_i    (tap_weight[j]),
+        .sum_o       (sum_d[j])
     );
   end
 

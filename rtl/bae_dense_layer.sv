@@ -4,7 +4,7 @@
 // g, held for a frame slot, and in step k of its group each of the P multipliers of a half
 // multiplies its activation with the weight of latent k. Position q = g + k counts the cycles from
 // the frame's first dense step, so the eight groups cover every latent once per cycle. Each row (one
-// group and half) sums its products in a P-input tree in the cycle they are formed and holds the
+// group and half) sums its P products in a MAC row in the cycle its weights arrive and holds the
 // sum for one more cycle. A rotating select routes the eight row sums of a half into the
 // accumulators of its latents, each of which restarts with group 0 and is rounded into its latent
 // register one cycle after group 7. Positions after the bank-in-use window read a copy of their
@@ -30,12 +30,8 @@ module bae_dense_layer
     output logic upset_o
 );
 
-  // Tree shape
-  localparam int unsigned TREE_LEVELS = $clog2(CONV_PER_CYCLE);
-  localparam int unsigned FIRST_LEVELS = (TREE_LEVELS < 2) ? TREE_LEVELS : 2;
-  localparam int unsigned PARTIALS = (CONV_PER_CYCLE + (1 << FIRST_LEVELS) - 1) >> FIRST_LEVELS;
-  localparam int unsigned PARTIAL_W = PRODUCT_W + FIRST_LEVELS;
-  localparam int unsigned TREE_W = PRODUCT_W + TREE_LEVELS;
+  // Row sum width
+  localparam int unsigned TREE_W = PRODUCT_W + $clog2(CONV_PER_CYCLE);
   localparam int unsigned ROUND_W = DENSE_ACC_W + 1;
   localparam int LATENT_MAX = 2 ** (LATENT_W - 1) - 1;
   localparam int LATENT_MIN = -(2 ** (LATENT_W - 1));
@@ -78,34 +74,12 @@ module bae_dense_layer
   localparam int unsigned RECORD_COUNT =
       (DENSE_ISSUE_START + 2 * WORDS_PER_FRAME - 2) / WORDS_PER_FRAME - RECORD_FIRST + 1;
 
-  typedef logic signed [PARTIAL_W-1:0] partial_t;
-  typedef partial_t [PARTIALS-1:0] partials_t;
   typedef logic signed [TREE_W-1:0] tree_t;
   typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [LINES-1:0] lines_t;
   typedef bae_weight_t [CONV_PER_CYCLE-1:0] weights_t;
   typedef logic [WORDS_PER_FRAME-1:0] phase_lines_t;
   typedef logic [RECORD_COUNT-1:0][1:0] record_lines_t;
-
-  // First levels of the balanced tree, neighbours added pairwise
-  function automatic partials_t first_levels(input bae_product_t [CONV_PER_CYCLE-1:0] products);
-    partial_t [CONV_PER_CYCLE-1:0] node;
-    int unsigned count;
-    for (int unsigned i = 0; i < CONV_PER_CYCLE; i++) begin
-      node[i] = partial_t'(products[i]);
-    end
-    count = CONV_PER_CYCLE;
-    for (int unsigned level = 0; level < FIRST_LEVELS; level++) begin
-      for (int unsigned i = 0; i < (count >> 1); i++) begin
-        node[i] = node[2*i] + node[2*i+1];
-      end
-      if (count[0]) begin
-        node[count>>1] = node[count-1];
-      end
-      count = (count + 1) >> 1;
-    end
-    return node[PARTIALS-1:0];
-  endfunction
 
   // As in the conv layer, shifting by s - 1, adding one and shifting once
   // more gives floor((acc + 2^(s-1)) / 2^s) with a single spare bit.
@@ -315,8 +289,8 @@ module bae_dense_layer
 
   // Multipliers. Each holds its group's activation for the frame and takes the weight of its
   // position, zero for a zero activation or a position without a valid frame.
-  bae_product_t [ROWS-1:0][CONV_PER_CYCLE-1:0] product;
-  logic         [ROWS-1:0]                     row_active;
+  weights_t [ROWS-1:0] row_weight;
+  logic     [ROWS-1:0] row_active;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     localparam int unsigned GROUP = r / HALVES;
@@ -351,6 +325,8 @@ module bae_dense_layer
       lines_t      live_lines;
       bae_weight_t weight;
 
+      assign row_weight[r][j] = weight;
+
       assign live_lines = lines & {LINES{nonzero_i[GROUP][j]}};
 
       always_comb begin
@@ -367,8 +343,6 @@ module bae_dense_layer
           end
         end
       end
-
-      assign product[r][j] = $signed({1'b0, activation_i[GROUP][j]}) * weight;
 
 `ifdef BAE_ASSERTIONS_ON
       logic               view_valid;
@@ -406,17 +380,13 @@ module bae_dense_layer
   logic  [GROUPS-1:0]             issue_live;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row_sum
-    partials_t partial;
-
-    assign partial = first_levels(product[r]);
-
-    bae_adder_tree #(
-        .LEAVES(PARTIALS),
-        .LEAF_W(PARTIAL_W),
+    bae_mac_row #(
+        .LEAVES(CONV_PER_CYCLE),
         .SUM_W (TREE_W)
     ) u_sum (
-        .leaf_i(partial),
-        .sum_o (issue_d[r/HALVES][r%HALVES])
+        .activation_i(activation_i[r/HALVES]),
+        .weight_i    (row_weight[r]),
+        .sum_o       (issue_d[r/HALVES][r%HALVES])
     );
   end
 
@@ -597,7 +567,6 @@ module bae_dense_layer
 
   // Assertions
   `BAE_ASSERT_INIT(a_halves_fill_latents, HALVES * GROUPS == LATENTS)
-  `BAE_ASSERT_INIT(a_partials_fit, PARTIAL_W <= TREE_W)
   `BAE_ASSERT_INIT(a_sum_fits, DENSE_ACC_W >= PRODUCT_W + $clog2(CONV_OUTPUTS))
   `BAE_ASSERT_INIT(a_latents_after_last_group,
                    LATENT_READY == DENSE_ACC_START + 2 * WORDS_PER_FRAME - 1)
