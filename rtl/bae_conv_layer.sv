@@ -237,7 +237,8 @@ module bae_conv_layer
     `BAE_ASSERT(a_part_follows_view, part_select_q == part_select(view_q), clk_i, rst_ni)
   end
 
-  // Products and their sums, one MAC row per slot
+  // Products and their sums, one MAC row per slot. A slot of the small build reads two channels
+  // in turn, so its activation changes every cycle and its row takes the plain products.
   logic                               issue_valid_d;
   logic          [   ISSUE_GATES-1:0] issue_mismatch;
   logic          [   ISSUE_GATES-1:0] issue_live_q;
@@ -247,8 +248,9 @@ module bae_conv_layer
 
   for (genvar j = 0; j < CONV_PER_CYCLE; j++) begin : g_sum_slot
     bae_mac_row #(
-        .LEAVES(TAPS),
-        .SUM_W (CONV_ACC_W)
+        .LEAVES        (TAPS),
+        .SUM_W         (CONV_ACC_W),
+        .PICK_MULTIPLES(PARTS == 1)
     ) u_sum (
         .activation_i(tap_activation[j]),
         .weight_i    (tap_weight[j]),

@@ -254,10 +254,41 @@ module bae_dense_layer
     localparam int unsigned COUNT = group_count(n, LATE_GROUP_ROWS, LATE_ROWS);
 
     logic     [      1:0] bank;
+    logic     [      1:0] record_bank;
+    logic                 changed;
     weights_t [COUNT-1:0] copy_d;
 
     assign bank = bank_at(phase_q[n%ROTATIONS], record_q[n%RECORD_GROUPS], LATE_STAGE);
+    assign record_bank = record_q[n%RECORD_GROUPS][LATE_STAGE/WORDS_PER_FRAME-RECORD_FIRST];
 
+    // Weights the copy must hold after a load, from the view and the bank inputs alone, because
+    // the record lines change on a gated clock in the same edge as the copy. They are registered
+    // here, since $past of a signal this wide reads wrong values in Verilator.
+`ifdef BAE_ASSERTIONS_ON
+    bae_record_t             view_record;
+    logic                    view_load;
+    logic                    view_loaded_q;
+    weights_t    [COUNT-1:0] view_copy;
+    weights_t    [COUNT-1:0] view_copy_q;
+
+    assign view_record = stage_record(view_q, LATE_STAGE);
+    assign view_load   = view_record.valid && stage_step(view_q, LATE_STAGE) == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        view_loaded_q <= 1'b0;
+        view_copy_q   <= '0;
+      end else begin
+        view_loaded_q <= view_load;
+        view_copy_q   <= view_copy;
+      end
+    end
+`endif
+
+    // The copy would reload the same weights in every frame, so its gate opens only when they
+    // differ. Its data take the record lines alone and hold still between loads, and the load
+    // itself still needs the phase line. A copy flop that was upset differs from its bank and is
+    // reloaded at the next load, as before.
     for (genvar i = 0; i < COUNT; i++) begin : g_late_row
       localparam int unsigned SLICE = (FIRST + i) % LATE_SLICES;
       localparam int unsigned HALF = (FIRST + i) / LATE_SLICES;
@@ -265,9 +296,16 @@ module bae_dense_layer
       localparam int unsigned LATENT = HALF * GROUPS + late_position_of(SLICE) - GROUP;
 
       assign copy_d[i] = (weight_i[0][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] &
-                          {ROW_W{bank[0]}}) |
-          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{bank[1]}});
+                          {ROW_W{record_bank[0]}}) |
+          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{record_bank[1]}});
+
+`ifdef BAE_ASSERTIONS_ON
+      assign view_copy[i] =
+          weight_i[view_record.bank][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE];
+`endif
     end
+
+    assign changed = copy_d != late_weight[FIRST+:COUNT];
 
     bae_gated_group #(
         .WIDTH   (COUNT * ROW_W),
@@ -276,7 +314,7 @@ module bae_dense_layer
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .enable_d_i (1'b0),
-        .condition_i(|bank),
+        .condition_i((|bank) && changed),
         .d_i        (copy_d),
         .q_o        (late_weight[FIRST+:COUNT]),
         // verilator lint_off PINCONNECTEMPTY
@@ -285,6 +323,10 @@ module bae_dense_layer
         .mismatch_o ()
         // verilator lint_on PINCONNECTEMPTY
     );
+
+    `BAE_ASSERT(a_late_load_follows_view, (|bank) == view_load, clk_i, rst_ni)
+    `BAE_ASSERT(a_late_copy_loaded, view_loaded_q |-> late_weight[FIRST+:COUNT] == view_copy_q,
+                clk_i, rst_ni)
   end
 
   // Multipliers. Each holds its group's activation for the frame and takes the weight of its
@@ -379,10 +421,13 @@ module bae_dense_layer
   tree_t [GROUPS-1:0][HALVES-1:0] issue_q;
   logic  [GROUPS-1:0]             issue_live;
 
+  // The picked multiples pay for their subtraction and 3a adders only in long rows, so the small
+  // build's rows of two products take the plain products.
   for (genvar r = 0; r < ROWS; r++) begin : g_row_sum
     bae_mac_row #(
-        .LEAVES(CONV_PER_CYCLE),
-        .SUM_W (TREE_W)
+        .LEAVES        (CONV_PER_CYCLE),
+        .SUM_W         (TREE_W),
+        .PICK_MULTIPLES(CONV_PER_CYCLE > 2)
     ) u_sum (
         .activation_i(activation_i[r/HALVES]),
         .weight_i    (row_weight[r]),

@@ -7,6 +7,7 @@ rtl/bae_vote_cell.sv
 rtl/bae_reset_sync.sv
 rtl/bae_clock_gate.sv
 rtl/bae_gated_group.sv
+rtl/bae_adder_tree.sv
 rtl/bae_mac_row.sv
 rtl/bae_sync.sv
 rtl/bae_lane_rx.sv

@@ -14,7 +14,7 @@ if [ "$block" = classifier ]; then
   data_files="bae_tree_evaluator:4 bae_score_unit:6"
 else
   control_files="bae_lane_rx bae_sequencer bae_weight_store bae_store_access bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
-  data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_mac_row bae_framer"
+  data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_adder_tree bae_mac_row bae_framer"
 fi
 
 # Fixed operator list, tried in this order on each drawn line
@@ -110,7 +110,7 @@ test_of() {
     bae_weight_store | bae_store_access | bae_weight_segment) echo unit-store ;;
     bae_fcmd_decoder) echo unit-fcmd ;;
     bae_i2c_bus | bae_i2c_regs) echo unit-i2c ;;
-    bae_conv_layer | bae_dense_layer | bae_mac_array | bae_mac_row) echo unit-mac ;;
+    bae_conv_layer | bae_dense_layer | bae_mac_array | bae_adder_tree | bae_mac_row) echo unit-mac ;;
     bae_link_receiver | bae_decision_sequencer) echo unit-classifier_control ;;
     bae_tree_store) echo unit-tree_store ;;
     bae_tree_evaluator | bae_score_unit) echo test-classifier-small-random_mix ;;

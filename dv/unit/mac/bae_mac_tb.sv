@@ -19,7 +19,8 @@ module bae_mac_tb;
     WEIGHTS_SMALL,
     WEIGHTS_MAX,
     WEIGHTS_MIN,
-    WEIGHTS_EXTREME
+    WEIGHTS_EXTREME,
+    WEIGHTS_ALTERNATE
   } weights_e;
 
   typedef enum logic [2:0] {
@@ -43,6 +44,7 @@ module bae_mac_tb;
     KIND_ZERO,
     KIND_SHIFTS,
     KIND_GAPS,
+    KIND_SIGNS,
     KINDS
   } kind_e;
 
@@ -70,7 +72,7 @@ module bae_mac_tb;
 
   // Fields: kind, activations, banks, frames, percent valid, runs, then for each bank the conv and
   // dense weights and the conv and dense shift ranges
-  localparam int unsigned SCENARIOS = 11;
+  localparam int unsigned SCENARIOS = 14;
   // verilog_format: off
   localparam scenario_t PLAN[SCENARIOS] = '{
       // All channels at full scale
@@ -103,6 +105,16 @@ module bae_mac_tb;
       '{KIND_SHIFTS, ACTS_CORNER, BANKS_ALTERNATE, 8, 100, 1,
         '{WEIGHTS_SMALL, WEIGHTS_SMALL, 31, 31, 31, 31},
         '{WEIGHTS_RANDOM, WEIGHTS_SMALL, 0, 0, 0, 0}},
+      // Weight signs that alternate from each latent, filter and input to the next
+      '{KIND_SIGNS, ACTS_FULL, BANKS_ALTERNATE, 4, 100, 1,
+        '{WEIGHTS_MAX, WEIGHTS_ALTERNATE, 0, 0, 10, 10},
+        '{WEIGHTS_ALTERNATE, WEIGHTS_ALTERNATE, 6, 6, 8, 8}},
+      '{KIND_SIGNS, ACTS_FULL, BANKS_ALTERNATE, 4, 100, 1,
+        '{WEIGHTS_MAX, WEIGHTS_EXTREME, 0, 0, 12, 12},
+        '{WEIGHTS_ALTERNATE, WEIGHTS_MIN, 4, 4, 0, 0}},
+      '{KIND_SIGNS, ACTS_MIXED, BANKS_ALTERNATE, 16, 100, 2,
+        '{WEIGHTS_ALTERNATE, WEIGHTS_ALTERNATE, 5, 9, 6, 11},
+        '{WEIGHTS_ALTERNATE, WEIGHTS_ALTERNATE, 5, 9, 6, 11}},
       // Back-to-back random frames, banks alternating
       '{KIND_RANDOM, ACTS_MIXED, BANKS_ALTERNATE, 48, 100, 6,
         '{WEIGHTS_RANDOM, WEIGHTS_RANDOM, 5, 9, 6, 11},
@@ -167,12 +179,18 @@ module bae_mac_tb;
     return low + int'(draw() % unsigned'(high - low + 1));
   endfunction
 
-  function automatic int draw_weight(weights_e mode);
+  // Alternating weights take their sign from the parity of their row and column, and one in four
+  // is at the end of its range
+  function automatic int draw_weight(weights_e mode, int parity);
     case (mode)
       WEIGHTS_SMALL: return draw_range(-3, 3);
       WEIGHTS_MAX: return 31;
       WEIGHTS_MIN: return -32;
       WEIGHTS_EXTREME: return (draw_range(0, 1) == 1) ? 31 : -32;
+      WEIGHTS_ALTERNATE: begin
+        if (draw_range(0, 3) == 0) return (parity == 0) ? 31 : -32;
+        return (parity == 0) ? draw_range(1, 31) : draw_range(-32, -1);
+      end
       default: return draw_range(-32, 31);
     endcase
   endfunction
@@ -237,12 +255,12 @@ module bae_mac_tb;
   function automatic void set_bank(int b, bank_plan_t plan);
     for (int f = 0; f < FILTERS; f++) begin
       for (int t = 0; t < TAPS; t++) begin
-        conv_weight[epochs][b][f][t] = draw_weight(plan.conv);
+        conv_weight[epochs][b][f][t] = draw_weight(plan.conv, (f + t) % 2);
       end
     end
     for (int l = 0; l < LATENTS; l++) begin
       for (int o = 0; o < REFERENCE_OUTPUTS; o++) begin
-        dense_weight[epochs][b][l][o] = draw_weight(plan.dense);
+        dense_weight[epochs][b][l][o] = draw_weight(plan.dense, (l + o) % 2);
       end
     end
     conv_shift[epochs][b]  = draw_range(int'(plan.conv_shift_low), int'(plan.conv_shift_high));
@@ -697,10 +715,10 @@ module bae_mac_tb;
              resync_cycle[1]);
     if (dropped_slots == 0) $fatal(1, "FAIL: the reset hit no frame in flight");
     if (resync_cycle[0] < 0 || resync_cycle[1] < 0) $fatal(1, "FAIL: a drop found no place");
-    $display(
-        "frames checked: random %0d, full scale %0d, all zero %0d, shift corners %0d, gaps %0d",
-        checked[KIND_RANDOM], checked[KIND_FULL_SCALE], checked[KIND_ZERO], checked[KIND_SHIFTS],
-        checked[KIND_GAPS]);
+    $display("frames checked: random %0d, full scale %0d, all zero %0d, shift corners %0d",
+             checked[KIND_RANDOM], checked[KIND_FULL_SCALE], checked[KIND_ZERO],
+             checked[KIND_SHIFTS]);
+    $display("frames checked: gaps %0d, sign corners %0d", checked[KIND_GAPS], checked[KIND_SIGNS]);
     $display("latents checked: %0d at 127, %0d at -128, %0d zero, %0d in between", latents_high,
              latents_low, latents_zero, latents_inside);
     if (latents_high == 0 || latents_low == 0 || latents_zero == 0 || latents_inside == 0) begin

@@ -1,6 +1,6 @@
 # MAC array unit test, large and small builds
 
-MAC_SOURCES := rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv rtl/bae_gated_group.sv rtl/bae_mac_row.sv \
+MAC_SOURCES := rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv rtl/bae_gated_group.sv rtl/bae_adder_tree.sv rtl/bae_mac_row.sv \
 	rtl/bae_conv_layer.sv rtl/bae_dense_layer.sv rtl/bae_mac_array.sv dv/unit/mac/bae_mac_tb.vlt \
 	dv/unit/mac/bae_mac_tb.sv
 MAC_FLAGS = --binary --assert -Irtl +define+BAE_ASSERTIONS_ON \
