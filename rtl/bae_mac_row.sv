@@ -25,7 +25,6 @@ module bae_mac_row
 
   typedef logic [MULTIPLE_W-1:0] multiple_t;
   typedef logic [TOTAL_W-1:0] total_t;
-  typedef logic signed [TOTAL_W:0] result_t;
 
   if (PICK_MULTIPLES) begin : g_digits
     // Picks per leaf and digit. The multiples hold while the activation does, so only the picks
@@ -63,10 +62,8 @@ module bae_mac_row
       end
     end
 
-    result_t result;
-
-    assign result = result_t'(total) - (result_t'(activation_sum) << (WEIGHT_W - 1));
-    assign sum_o  = SUM_W'(result);
+    // The difference wraps in SUM_W bits, which hold every signed result
+    assign sum_o = SUM_W'(total) - (SUM_W'(activation_sum) << (WEIGHT_W - 1));
   end else begin : g_products
     bae_product_t [LEAVES-1:0] product;
 
@@ -87,6 +84,6 @@ module bae_mac_row
   // Assertions
   `BAE_ASSERT_INIT(a_leaves, LEAVES > 0)
   `BAE_ASSERT_INIT(a_even_weight, WEIGHT_W % 2 == 0)
-  `BAE_ASSERT_INIT(a_sum_fits, SUM_W >= TOTAL_W && SUM_W <= TOTAL_W + 1)
+  `BAE_ASSERT_INIT(a_sum_fits, SUM_W >= TOTAL_W)
 
 endmodule
