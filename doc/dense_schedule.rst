@@ -10,8 +10,11 @@ the conv layer and held there for eight cycles, one frame slot. The P multiplier
 keep their activation and step through the eight latents of a half, one latent per cycle. The large
 build has two halves (latents 0 to 7 and 8 to 15) and so two sets of P multipliers per group, the
 small build one. A multiplier whose activation is zero stays still for the whole frame. The large
-build keeps 192 (small: 16) multipliers and the same number of P-input adder trees, one per group
-and half, which we call a *row*.
+build has 192 (small: 16) multipliers. The P products of one group and half, which we call a
+*row*, are summed in one ``bae_mac_row``. In the large build it takes each weight as the base-4
+digits of *w* + 32, which pick multiples of the held activation, and subtracts the offset once per
+row (Power document, section Row form of the MAC array). The small build's rows of two add signed
+products in a balanced tree.
 
 The schedule is invisible at the ports and in the registers. The output framer assembles the
 frame at age 30, when every latent is held, and keeps it in its buffer until the send decision, so
@@ -98,9 +101,9 @@ that a group works on, primed for frame *F* + 1.
      - 0'
      - 7
 
-The products of a row go through the whole adder tree into a register in the cycle they are formed
-(age 13 + *q*), are held there for one more cycle as the row sum (age 14 + *q*), and then go into
-the accumulator of the latent they belong to. Latent *k* of a half receives the sum of group *g*
+The sum of a row is formed in the cycle its weights arrive and goes into a register (age
+13 + *q*). It is held there for one more cycle as the row sum (age 14 + *q*) and then goes into the
+accumulator of the latent it belongs to. Latent *k* of a half receives the sum of group *g*
 at age 14 + *k* + *g*, so its accumulator takes one row sum per cycle for eight cycles, from groups
 0 to 7 in turn. A rotating one-hot select, one line per phase, picks the row for each accumulator.
 The accumulator of latent *k* restarts when it takes group 0, at age 14 + *k*, and holds the
@@ -161,7 +164,7 @@ frame at phase *S* mod 8. ``records[n]`` is the frame whose phase 0 was *n* slot
      - ``records[1]`` for *q* < 4, ``records[2]``
      - Dense weights of latent *k* and group *g*
    * - Late weight register
-     - 23, loaded once
+     - 23, loaded when a weight differs
      - ``records[2]``
      - The six weight sets of positions 12 to 14
    * - Weights of position *q* ≥ 12
@@ -236,7 +239,7 @@ they share their gate and their flag.
      - The step restarts or the row sum it takes is live
      - The latent requantization
    * - Late weights, per group of rows
-     - Age 23 of a valid frame
+     - Age 23 of a valid frame, when a weight differs from the bank
      - The weights of positions 12 to 14
    * - Latent shift
      - Age 21 of a valid frame
@@ -268,8 +271,10 @@ the layer is the AND of one voted phase line and one voted record line, or a pha
   of bank *b* of ``records[(12 + q) / 8]``, and a late position takes either bank line,
 * rotation line *i* is phase line (*i* + 14) mod 8, and line *k* is the restart of latent step *k*
   and also the load of its latent register, one cycle after the accumulator is complete,
-* the late weight copy loads on phase line 7 AND a bank line of ``records[2]``, the latent shift
-  copy on phase line 5 AND a bank line of ``records[2]``,
+* the late weight copy loads on phase line 7 AND a bank line of ``records[2]`` when one of its
+  weights differs from that bank, and its data take the bank lines of ``records[2]`` alone, so
+  they hold still between loads,
+* the latent shift copy loads on phase line 5 AND a bank line of ``records[2]``,
 * the activation register of group *g* in the conv layer loads on phase line (11 + *g*) mod 8.
 
 The activation and latent registers therefore load in every frame slot, also for a frame that is
@@ -413,7 +418,8 @@ sequencer encoding behaves as the Stage control document describes.
 
 The activation registers, the late weight register and the latent shift register are datapath.
 Each holds values of one frame only and is loaded again for the next, so an upset in one of them
-damages at most that frame. The weights and the dense shift stay protected in the banks, and the
+damages at most that frame. The late weight register loads only when a weight differs from the
+bank, and a flipped bit is such a difference, so the next frame's load corrects it. The weights and the dense shift stay protected in the banks, and the
 Upsets section of the interface specification names these per-frame copies with the MAC pipeline.
 
 The live flags are datapath too. Each belongs to one group or one latent step and so to one frame in
@@ -426,12 +432,14 @@ Verification
 ============
 
 The MAC unit testbench (``make unit-mac``) checks every latent of every frame against its own model
-in the cycles the latent is held, in both builds. Its frames alternate between the banks, the bank
-contents change at age 24 of the last frame that reads them, drops like those of a RESYNC clear the
-records of the frames in flight, a reset hits traffic, and single copies of every kind of group are
-flipped. It also flips live flags, forces a missed or an extra edge on the gates of one group or
-step at ages 20 to 26, and flips bits of the late weight and latent shift copies while they are
-read, and then requires that at most one frame differs from the model and every later frame is
-exact. The top-level cases check the link output against the model, and the cases
-``lane_error_flag``, ``lane_error_hold``, ``buffer_order`` and ``frame_order_resync`` aim at the
-framer's lane-error flag and buffer order.
+in the cycles the latent is held, in both builds. Its weights include the ends of the range (-32 and
++31) and signs that alternate from one latent, filter and input to the next, and its frames include
+all-zero and full-scale ones. Its frames alternate between the banks, the bank contents change at
+age 24 of the last frame that reads them, drops like those of a RESYNC clear the records of the
+frames in flight, a reset hits traffic, and single copies of every kind of group are flipped. It
+also flips live flags, forces a missed or an extra edge on the gates of one group or step at ages 20
+to 26, and flips bits of the late weight and latent shift copies while they are read, and then
+requires that at most one frame differs from the model and every later frame is exact. The top-level
+cases check the link output against the model, and the cases ``lane_error_flag``,
+``lane_error_hold``, ``buffer_order`` and ``frame_order_resync`` aim at the framer's lane-error flag
+and buffer order.

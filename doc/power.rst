@@ -6,8 +6,10 @@ Most of the power of Baelo-AE goes into flops that are clocked in every cycle. W
 input most channels are zero, and the multipliers see isolated operands whenever their activation
 is zero. The MAC array therefore also skips the pipeline registers of a stage in the cycles in
 which that stage can only receive zeros. The dense layer holds each group of activations for a
-frame slot, so its multipliers change only their weights. Triplicated registers that hold for
-long stretches clock each copy only when its next value differs from what it holds.
+frame slot, so its multipliers change only their weights, and in the large build each row of the
+array picks multiples of its held activations with the digits of its offset weights. Triplicated
+registers that hold for long stretches clock each copy only when its next value differs from what
+it holds.
 
 Zero skip in the MAC array
 ==========================
@@ -1214,6 +1216,157 @@ only a little more than the 4.926 mW by which the target is missed, so gating al
 it, and the data power of the multipliers and adder trees has to come down as well. As in the small
 build, the activity comes from a simulation without delays and counts no glitches, so the data
 power of the adder trees in silicon will be higher than these figures.
+
+Row form of the MAC array
+=========================
+
+Each row of the MAC array, the P products of one dense group and half or the nine taps of one conv
+slot, is summed in one ``bae_mac_row``. In the large build a row holds its activations while its
+weights step, so the row offsets each weight *w* to the unsigned *u* = *w* + 32 (the sign bit
+inverted) and splits *u* into three base-4 digits. Each digit picks 0, *a*, 2\ *a* or 3\ *a* of its
+activation *a*, and these multiples change only with the activation. The 36 picks of a dense row
+(27 of a conv slot) go into one unsigned sum, and the row then subtracts 32 times the sum of its
+activations once. For example, *w* = -3 gives *u* = 29 with the digits 1, 3 and 1, so the picks
+*a*, 3\ *a* at weight 4 and *a* at weight 16 add up to 29\ *a*, and the subtraction leaves
+-3\ *a*. A weight of -32 gives *u* = 0 and picks nothing.
+
+No pick is sign-extended, so a weight whose sign changes no longer flips the upper bits of its
+product and of the tree above it, and a weight adds three picks to the sum where the AND array of a
+signed product added six partial products. The offset is removed exactly, so the results and the
+latency do not change. A zero activation still gets a zero weight, and its multiples are zero.
+
+The small build keeps the signed products and the balanced tree of ``bae_adder_tree`` in both
+layers. Its conv slots read two channels in turn, so their multiples would change in every cycle,
+and its dense rows of two products are too short to pay for the subtraction and the 3\ *a* adders.
+
+The late weight register of the dense layer used to reload the same weights at age 23 of every
+frame. Its data now come from the bank lines of ``records[2]`` alone, and its gate opens at age 23
+only when one of its weights differs from the bank. It is therefore clocked after a bank change,
+when the frames alternate between two banks, and after an upset in the copy, which it corrects at
+the next frame's load as before.
+
+Estimates for the row forms
+---------------------------
+
+We compared the candidate forms on a single row before the change. Each row, with an 18-bit output
+register, was synthesized by Yosys as the flow does (``read_slang``, ``synth -noabc``,
+``dfflibmap`` and ``abc`` with the typical library), simulated in Icarus on its netlist, and
+measured by OpenSTA ``report_power`` with the VCD of the run at a period of 15.625 ns. The operand
+streams came from the case ``power_shower`` through the model, 1,000 frames of 8 cycles. A dense
+row held the activations of its group for a frame and stepped through the weights of its eight
+latents in schedule order, and a conv slot held its nine channels and stepped through the eight
+filters. The dense stream moved to the next of the 16 rows with every frame and the conv stream to
+the next of the 12 slots, so each figure is an average over the rows of the large build. A zero
+activation took a zero weight, as in the RTL. The second figure of a form repeats the run on the
+netlist mapped as the placement start is, with the flow's ABC speed script, ``remove_buffers`` and
+``repair_design -pre_placement``. The table gives the logic of the row without its register.
+
+.. list-table:: Row forms, large build, estimated logic power per row (uW)
+   :header-rows: 1
+   :widths: 52 12 12 12 12
+
+   * - Form
+     - Dense row
+     - Mapped
+     - Conv slot
+     - Mapped
+   * - Signed products, pairwise tree (before)
+     - 285
+     - 378
+     - 254
+     - 362
+   * - Offset weight, plain products
+     - 267
+     - 341
+     - 260
+     -
+   * - Sign and magnitude, two unsigned trees, magnitude from the complement
+     - 323
+     -
+     - 301
+     -
+   * - Sign and magnitude, two unsigned trees, magnitude by negation
+     - 307
+     -
+     - 286
+     -
+   * - Offset weight, AND rows of the activation bits
+     - 255
+     -
+     - 247
+     -
+   * - Offset weight, base-8 digits picking 0 to 7\ *a*
+     - 289
+     -
+     - 263
+     -
+   * - Offset weight, base-4 digits picking 0 to 3\ *a* (chosen)
+     - 229
+     - 293
+     - 212
+     - 297
+
+The two sign-and-magnitude forms draw more than the signed products, because a weight whose sign
+changes moves its product from one tree to the other and so toggles both. The base-8 digits need an
+eight-way multiplexer per digit, which switches more than it saves. Scaled to the large build with
+the mapped figures, the 16 dense rows (192 multipliers) save about 1.36 mW and the 12 conv slots
+(108 multipliers) about 0.78 mW. The late weight register holds 864 flops, which at about 3.5 uW
+for a flop clocked in every cycle and one load in eight cycles come to about 0.38 mW. Together that
+is an estimate of about 2.5 mW off the MAC array, which would leave the large build near
+27.4 mW and still above its target of 25 mW. ``make power-large`` on this revision has not been run
+yet and will give the measured figure.
+
+On the operands of the small build the chosen form draws more. A conv slot whose activation changes
+in every cycle draws 429 uW against 387 uW with signed products, and a dense row of two products
+112 uW against 101 uW with its register. On the mapped netlists the longest path from the
+operands to the register, at the slow corner, is 7.18 ns in a dense row against 6.75 ns with signed
+products, and 5.97 ns in a conv slot against 5.91 ns.
+
+The case draws its weights uniformly from -32 to 31. With weights from a normal distribution of
+standard deviation 6 instead, closer to a trained network, the chosen form still draws less in a
+dense row, 217 uW against 268 uW with signed products.
+
+Small build with the row form
+-----------------------------
+
+The table gives ``make power-small`` on the placement start before and after this change, each on
+its own ``make synth-small`` netlist with the activity of the Results section. The model checked
+both runs bit for bit over 1,100 frames, and the 1,098 frames with a good lane had a latency of 40
+cycles.
+
+.. list-table:: Row form and late weight register, small build (mW)
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Unit or figure
+     - Before
+     - After
+   * - MAC array, total
+     - 5.090
+     - 5.211
+   * - MAC array, clock
+     - 1.597
+     - 1.559
+   * - MAC array, data
+     - 3.490
+     - 3.648
+   * - Total
+     - 7.619
+     - 7.734
+   * - Cells as synthesized, dense layer (``make synth-small``)
+     - 14,962
+     - 17,333
+   * - Setup slack after buffering, slow corner (``make synth-small``)
+     - 6.570 ns
+     - 6.688 ns
+
+The small build keeps its row form, so only the late weight register changed there. Its clock
+power fell by 0.038 mW, close to the estimate for its 72 flops, but the dense layer came out of
+synthesis with 2,371 cells more and the data power of the MAC array rose by 0.158 mW, so the small
+build draws 0.115 mW more and stays under its target of 8 mW. The dense layer alone, synthesized
+with the flow's ABC script, has 508 cells more than before, so most of the difference arises in the
+synthesis of the whole design. It was not traced further. The large build was not synthesized at
+this step.
 
 Trigger classifier
 ==================
