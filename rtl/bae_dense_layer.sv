@@ -4,7 +4,7 @@
 // g, held for a frame slot, and in step k of its group each of the P multipliers of a half
 // multiplies its activation with the weight of latent k. Position q = g + k counts the cycles from
 // the frame's first dense step, so the eight groups cover every latent once per cycle. Each row (one
-// group and half) sums its products in a P-input tree in the cycle they are formed and holds the
+// group and half) sums its P products in a MAC row in the cycle its weights arrive and holds the
 // sum for one more cycle. A rotating select routes the eight row sums of a half into the
 // accumulators of its latents, each of which restarts with group 0 and is rounded into its latent
 // register one cycle after group 7. Positions after the bank-in-use window read a copy of their
@@ -30,12 +30,8 @@ module bae_dense_layer
     output logic upset_o
 );
 
-  // Tree shape
-  localparam int unsigned TREE_LEVELS = $clog2(CONV_PER_CYCLE);
-  localparam int unsigned FIRST_LEVELS = (TREE_LEVELS < 2) ? TREE_LEVELS : 2;
-  localparam int unsigned PARTIALS = (CONV_PER_CYCLE + (1 << FIRST_LEVELS) - 1) >> FIRST_LEVELS;
-  localparam int unsigned PARTIAL_W = PRODUCT_W + FIRST_LEVELS;
-  localparam int unsigned TREE_W = PRODUCT_W + TREE_LEVELS;
+  // Row sum width
+  localparam int unsigned TREE_W = PRODUCT_W + $clog2(CONV_PER_CYCLE);
   localparam int unsigned ROUND_W = DENSE_ACC_W + 1;
   localparam int LATENT_MAX = 2 ** (LATENT_W - 1) - 1;
   localparam int LATENT_MIN = -(2 ** (LATENT_W - 1));
@@ -78,34 +74,12 @@ module bae_dense_layer
   localparam int unsigned RECORD_COUNT =
       (DENSE_ISSUE_START + 2 * WORDS_PER_FRAME - 2) / WORDS_PER_FRAME - RECORD_FIRST + 1;
 
-  typedef logic signed [PARTIAL_W-1:0] partial_t;
-  typedef partial_t [PARTIALS-1:0] partials_t;
   typedef logic signed [TREE_W-1:0] tree_t;
   typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [LINES-1:0] lines_t;
   typedef bae_weight_t [CONV_PER_CYCLE-1:0] weights_t;
   typedef logic [WORDS_PER_FRAME-1:0] phase_lines_t;
   typedef logic [RECORD_COUNT-1:0][1:0] record_lines_t;
-
-  // First levels of the balanced tree, neighbours added pairwise
-  function automatic partials_t first_levels(input bae_product_t [CONV_PER_CYCLE-1:0] products);
-    partial_t [CONV_PER_CYCLE-1:0] node;
-    int unsigned count;
-    for (int unsigned i = 0; i < CONV_PER_CYCLE; i++) begin
-      node[i] = partial_t'(products[i]);
-    end
-    count = CONV_PER_CYCLE;
-    for (int unsigned level = 0; level < FIRST_LEVELS; level++) begin
-      for (int unsigned i = 0; i < (count >> 1); i++) begin
-        node[i] = node[2*i] + node[2*i+1];
-      end
-      if (count[0]) begin
-        node[count>>1] = node[count-1];
-      end
-      count = (count + 1) >> 1;
-    end
-    return node[PARTIALS-1:0];
-  endfunction
 
   // As in the conv layer, shifting by s - 1, adding one and shifting once
   // more gives floor((acc + 2^(s-1)) / 2^s) with a single spare bit.
@@ -280,10 +254,41 @@ module bae_dense_layer
     localparam int unsigned COUNT = group_count(n, LATE_GROUP_ROWS, LATE_ROWS);
 
     logic     [      1:0] bank;
+    logic     [      1:0] record_bank;
+    logic                 changed;
     weights_t [COUNT-1:0] copy_d;
 
     assign bank = bank_at(phase_q[n%ROTATIONS], record_q[n%RECORD_GROUPS], LATE_STAGE);
+    assign record_bank = record_q[n%RECORD_GROUPS][LATE_STAGE/WORDS_PER_FRAME-RECORD_FIRST];
 
+    // Weights the copy must hold after a load, from the view and the bank inputs alone, because
+    // the record lines change on a gated clock in the same edge as the copy. They are registered
+    // here, since $past of a signal this wide reads wrong values in Verilator.
+`ifdef BAE_ASSERTIONS_ON
+    bae_record_t             view_record;
+    logic                    view_load;
+    logic                    view_loaded_q;
+    weights_t    [COUNT-1:0] view_copy;
+    weights_t    [COUNT-1:0] view_copy_q;
+
+    assign view_record = stage_record(view_q, LATE_STAGE);
+    assign view_load   = view_record.valid && stage_step(view_q, LATE_STAGE) == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        view_loaded_q <= 1'b0;
+        view_copy_q   <= '0;
+      end else begin
+        view_loaded_q <= view_load;
+        view_copy_q   <= view_copy;
+      end
+    end
+`endif
+
+    // The copy would reload the same weights in every frame, so its gate opens only when they
+    // differ. Its data take the record lines alone and hold still between loads, and the load
+    // itself still needs the phase line. A copy flop that was upset differs from its bank and is
+    // reloaded at the next load, as before.
     for (genvar i = 0; i < COUNT; i++) begin : g_late_row
       localparam int unsigned SLICE = (FIRST + i) % LATE_SLICES;
       localparam int unsigned HALF = (FIRST + i) / LATE_SLICES;
@@ -291,9 +296,16 @@ module bae_dense_layer
       localparam int unsigned LATENT = HALF * GROUPS + late_position_of(SLICE) - GROUP;
 
       assign copy_d[i] = (weight_i[0][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] &
-                          {ROW_W{bank[0]}}) |
-          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{bank[1]}});
+                          {ROW_W{record_bank[0]}}) |
+          (weight_i[1][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE] & {ROW_W{record_bank[1]}});
+
+`ifdef BAE_ASSERTIONS_ON
+      assign view_copy[i] =
+          weight_i[view_record.bank][LATENT][GROUP*CONV_PER_CYCLE+:CONV_PER_CYCLE];
+`endif
     end
+
+    assign changed = copy_d != late_weight[FIRST+:COUNT];
 
     bae_gated_group #(
         .WIDTH   (COUNT * ROW_W),
@@ -302,7 +314,7 @@ module bae_dense_layer
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .enable_d_i (1'b0),
-        .condition_i(|bank),
+        .condition_i((|bank) && changed),
         .d_i        (copy_d),
         .q_o        (late_weight[FIRST+:COUNT]),
         // verilator lint_off PINCONNECTEMPTY
@@ -311,12 +323,16 @@ module bae_dense_layer
         .mismatch_o ()
         // verilator lint_on PINCONNECTEMPTY
     );
+
+    `BAE_ASSERT(a_late_load_follows_view, (|bank) == view_load, clk_i, rst_ni)
+    `BAE_ASSERT(a_late_copy_loaded, view_loaded_q |-> late_weight[FIRST+:COUNT] == view_copy_q,
+                clk_i, rst_ni)
   end
 
   // Multipliers. Each holds its group's activation for the frame and takes the weight of its
   // position, zero for a zero activation or a position without a valid frame.
-  bae_product_t [ROWS-1:0][CONV_PER_CYCLE-1:0] product;
-  logic         [ROWS-1:0]                     row_active;
+  weights_t [ROWS-1:0] row_weight;
+  logic     [ROWS-1:0] row_active;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     localparam int unsigned GROUP = r / HALVES;
@@ -351,6 +367,8 @@ module bae_dense_layer
       lines_t      live_lines;
       bae_weight_t weight;
 
+      assign row_weight[r][j] = weight;
+
       assign live_lines = lines & {LINES{nonzero_i[GROUP][j]}};
 
       always_comb begin
@@ -367,8 +385,6 @@ module bae_dense_layer
           end
         end
       end
-
-      assign product[r][j] = $signed({1'b0, activation_i[GROUP][j]}) * weight;
 
 `ifdef BAE_ASSERTIONS_ON
       logic               view_valid;
@@ -405,18 +421,17 @@ module bae_dense_layer
   tree_t [GROUPS-1:0][HALVES-1:0] issue_q;
   logic  [GROUPS-1:0]             issue_live;
 
+  // The picked multiples pay for their subtraction and 3a adders only in long rows, so the small
+  // build's rows of two products take the plain products.
   for (genvar r = 0; r < ROWS; r++) begin : g_row_sum
-    partials_t partial;
-
-    assign partial = first_levels(product[r]);
-
-    bae_adder_tree #(
-        .LEAVES(PARTIALS),
-        .LEAF_W(PARTIAL_W),
-        .SUM_W (TREE_W)
+    bae_mac_row #(
+        .LEAVES        (CONV_PER_CYCLE),
+        .SUM_W         (TREE_W),
+        .PICK_MULTIPLES(CONV_PER_CYCLE > 2)
     ) u_sum (
-        .leaf_i(partial),
-        .sum_o (issue_d[r/HALVES][r%HALVES])
+        .activation_i(activation_i[r/HALVES]),
+        .weight_i    (row_weight[r]),
+        .sum_o       (issue_d[r/HALVES][r%HALVES])
     );
   end
 
@@ -597,7 +612,6 @@ module bae_dense_layer
 
   // Assertions
   `BAE_ASSERT_INIT(a_halves_fill_latents, HALVES * GROUPS == LATENTS)
-  `BAE_ASSERT_INIT(a_partials_fit, PARTIAL_W <= TREE_W)
   `BAE_ASSERT_INIT(a_sum_fits, DENSE_ACC_W >= PRODUCT_W + $clog2(CONV_OUTPUTS))
   `BAE_ASSERT_INIT(a_latents_after_last_group,
                    LATENT_READY == DENSE_ACC_START + 2 * WORDS_PER_FRAME - 1)
