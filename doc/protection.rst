@@ -78,8 +78,10 @@ Each bank is built from 32 instances of ``bae_weight_segment``. A segment holds 
 ``bae_weight_copy`` instances, the voter, the mismatch detector, the write select and the
 segment's clock enable. Every copy has its own clock gate, which opens only when the segment is
 written or when the scrubber visits it with a mismatch, so an upset in one gate leaves at most one
-copy stale. The store keeps the scrub pointer and the bank layout. The address decode and the
-readback are in ``bae_store_access``, which the classifier's tree store uses as well.
+copy stale. The segments of both banks, the scrub pointer and ``bae_store_access`` (the address
+decode and the readback) are placed in ``bae_store_banks`` (instance ``u_banks``), which the
+classifier's tree store uses as well. The store itself keeps only the item masks and the bank
+layout.
 
 A segment is parameterized by ``ITEM_MASK``, the bits that each of its items stores, and not by
 its position. Segments with the same kind of items are therefore the same module. The small build

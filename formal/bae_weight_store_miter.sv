@@ -56,8 +56,8 @@ module bae_weight_store_miter
   logic                 pointer_flipped;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_pointer
-    assign pointer_copy[c]   = u_reference.u_scrub_pointer.g_copy[c].u_copy.q_q;
-    assign faulty_pointer[c] = u_faulty.u_scrub_pointer.g_copy[c].u_copy.q_q;
+    assign pointer_copy[c]   = u_reference.u_banks.u_scrub_pointer.g_copy[c].u_copy.q_q;
+    assign faulty_pointer[c] = u_faulty.u_banks.u_scrub_pointer.g_copy[c].u_copy.q_q;
   end
 
   assign reference_pointer = pointer_copy[0];
@@ -110,9 +110,9 @@ module bae_weight_store_miter
       logic                                   scrub;
       logic                                   mismatch;
 
-      assign write = u_faulty.g_bank[b].g_segment[s].u_segment.write_i;
-      assign scrub = u_faulty.g_bank[b].g_segment[s].u_segment.scrub_i;
-      assign mismatch = u_faulty.g_bank[b].g_segment[s].u_segment.mismatch;
+      assign write = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.write_i;
+      assign scrub = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.scrub_i;
+      assign mismatch = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.mismatch;
 
       for (genvar i = 0; i < ITEMS_PER_SEGMENT; i++) begin : g_item
         assign stored[i] = item_mask(bae_item_addr_t'(FIRST_ITEM + i), 8'hFF);
@@ -131,8 +131,8 @@ module bae_weight_store_miter
         logic           others_same;
 
         for (genvar c = 0; c < COPIES; c++) begin : g_copy
-          assign reference_copy[c] = u_reference.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
-          assign faulty_copy[c] = u_faulty.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+          assign reference_copy[c] = u_reference.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+          assign faulty_copy[c] = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
         end
 
         always_comb begin
@@ -154,19 +154,19 @@ module bae_weight_store_miter
 `endif
 
       // Segment facts
-      assign voted_equal[b][s] = u_faulty.g_bank[b].g_segment[s].u_segment.voted_o
-                              == u_reference.g_bank[b].g_segment[s].u_segment.voted_o;
-      assign reference_clear[b][s] = !u_reference.g_bank[b].g_segment[s].u_segment.mismatch;
+      assign voted_equal[b][s] = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.voted_o
+                              == u_reference.u_banks.g_bank[b].g_segment[s].u_segment.voted_o;
+      assign reference_clear[b][s] = !u_reference.u_banks.g_bank[b].g_segment[s].u_segment.mismatch;
       assign clocked[b][s] = |write || (scrub && flipped[b][s]);
-      assign segment_quiet[b][s] = !u_reference.g_bank[b].g_segment[s].u_segment.upset_o;
-      assign segment_upset_flags[b][s] = u_faulty.g_bank[b].g_segment[s].u_segment.upset_o
+      assign segment_quiet[b][s] = !u_reference.u_banks.g_bank[b].g_segment[s].u_segment.upset_o;
+      assign segment_upset_flags[b][s] = u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.upset_o
                                       == (clocked[b][s] && flipped[b][s]);
 
       // Store facts
-      assign kind_proved[b][s] = (u_reference.g_bank[b].g_segment[s].u_segment.ITEM_MASK == stored)
-          && (u_faulty.g_bank[b].g_segment[s].u_segment.ITEM_MASK == stored);
-      assign inputs_equal[b][s] = (write == u_reference.g_bank[b].g_segment[s].u_segment.write_i)
-          && (scrub == u_reference.g_bank[b].g_segment[s].u_segment.scrub_i);
+      assign kind_proved[b][s] = (u_reference.u_banks.g_bank[b].g_segment[s].u_segment.ITEM_MASK == stored)
+          && (u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.ITEM_MASK == stored);
+      assign inputs_equal[b][s] = (write == u_reference.u_banks.g_bank[b].g_segment[s].u_segment.write_i)
+          && (scrub == u_reference.u_banks.g_bank[b].g_segment[s].u_segment.scrub_i);
       assign write_decoded[b][s] = write == expected_write;
       assign scrub_decoded[b][s] = scrub == (reference_pointer == SEGMENT_W'(s));
     end

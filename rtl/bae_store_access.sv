@@ -92,11 +92,11 @@ module bae_store_access #(
   end
 `endif
 
-  `BAE_ASSERT_INIT(SegmentsHoldBank, SLOTS >= ITEMS)
-  `BAE_ASSERT_INIT(PredecodeCoversAddress, 2 * DECODE_W == ADDR_W)
-  `BAE_ASSERT_INIT(ScrubPointerCoversSegments, 2 ** SEGMENT_W == SEGMENTS)
-  `BAE_ASSERT(WriteHitsOneSegment, $onehot0(segment_written), clk_i, rst_ni)
-  `BAE_ASSERT(WriteReachesItem,
+  `BAE_ASSERT_INIT(a_segments_hold_bank, SLOTS >= ITEMS)
+  `BAE_ASSERT_INIT(a_predecode_covers_address, 2 * DECODE_W == ADDR_W)
+  `BAE_ASSERT_INIT(a_scrub_pointer_covers_segments, 2 ** SEGMENT_W == SEGMENTS)
+  `BAE_ASSERT(a_write_hits_one_segment, $onehot0(segment_written), clk_i, rst_ni)
+  `BAE_ASSERT(a_write_reaches_item,
               write_valid_i && (write_item_i < ADDR_W'(ITEMS)) |-> |segment_written, clk_i, rst_ni)
 
 endmodule

@@ -1,6 +1,6 @@
 // Two classifier banks of byte items, each cut into 32 scrub segments of
-// three voted copies, built from the weight store's segment. Counting from the
-// release of reset, the scrubber visits segment c mod 32 of both banks in
+// three voted copies, in the bank module of the weight store. Counting from
+// the release of reset, the scrubber visits segment c mod 32 of both banks in
 // cycle c, so a flipped copy is rewritten with the voted value within 32
 // cycles. Writes arrive already checked against the banks in use by the
 // register file.
@@ -26,12 +26,7 @@ module bae_tree_store
   typedef logic [ITEM_W-1:0] item_t;
   typedef item_t [SEGMENT_ITEMS-1:0] segment_items_t;
 
-  logic  [SCRUB_SEGMENT_W-1:0]                                        scrub_segment;
-  logic  [ SCRUB_SEGMENTS-1:0]                                        scrub_visit;
-  logic                                                               pointer_upset;
-  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0][SEGMENT_ITEMS-1:0] item_written;
-  item_t [          BANKS-1:0][         SLOTS-1:0]                    voted;
-  logic  [          BANKS-1:0][SCRUB_SEGMENTS-1:0]                    segment_upset;
+  item_t [BANKS-1:0][SLOTS-1:0] voted;
 
   // Bits stored by the items of the segment starting at first_item
   function automatic segment_items_t segment_mask(input int unsigned first_item);
@@ -44,63 +39,35 @@ module bae_tree_store
     end
   endfunction
 
-  // Scrub pointer
-  bae_tmr_reg #(
-      .WIDTH(SCRUB_SEGMENT_W)
-  ) u_scrub_pointer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (scrub_segment + SCRUB_SEGMENT_W'(1)),
-      .q_o       (scrub_segment),
-      .mismatch_o(pointer_upset)
-  );
+  // Bits stored by every slot of a bank
+  function automatic item_t [SLOTS-1:0] bank_mask();
+    for (int s = 0; s < SCRUB_SEGMENTS; s++) begin
+      bank_mask[s*SEGMENT_ITEMS+:SEGMENT_ITEMS] = segment_mask(s * SEGMENT_ITEMS);
+    end
+  endfunction
 
-  // Write, scrub and read selection
-  bae_store_access #(
+  // Banks, scrubber and access
+  bae_store_banks #(
       .ITEM_W       (ITEM_W),
       .BANKS        (BANKS),
       .SEGMENTS     (SCRUB_SEGMENTS),
       .SEGMENT_ITEMS(SEGMENT_ITEMS),
       .ITEMS        (BANK_ITEMS),
-      .ADDR_W       (BANK_ITEM_ADDR_W)
-  ) u_access (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_valid_i  (tree_write_i.valid),
-      .write_bank_i   (tree_write_i.bank),
-      .write_item_i   (tree_write_i.item),
-      .scrub_segment_i(scrub_segment),
-      .read_bank_i    (read_bank_i),
-      .read_item_i    (read_item_i),
-      .voted_i        (voted),
-      .scrub_visit_o  (scrub_visit),
-      .item_written_o (item_written),
-      .read_data_o    (read_data_o)
+      .ADDR_W       (BANK_ITEM_ADDR_W),
+      .ITEM_MASK    (bank_mask())
+  ) u_banks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(tree_write_i.valid),
+      .write_bank_i (tree_write_i.bank),
+      .write_item_i (tree_write_i.item),
+      .write_data_i (tree_write_i.data),
+      .read_bank_i  (read_bank_i),
+      .read_item_i  (read_item_i),
+      .read_data_o  (read_data_o),
+      .voted_o      (voted),
+      .upset_o      (upset_o)
   );
-
-  // Segments
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment
-      localparam int unsigned FIRST_ITEM = s * SEGMENT_ITEMS;
-
-      bae_weight_segment #(
-          .ITEM_W    (ITEM_W),
-          .ITEM_COUNT(SEGMENT_ITEMS),
-          .ITEM_MASK (segment_mask(FIRST_ITEM))
-      ) u_segment (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .write_i     (item_written[b][s]),
-          .write_data_i(tree_write_i.data),
-          .scrub_i     (scrub_visit[s]),
-          .voted_o     (voted[b][FIRST_ITEM+:SEGMENT_ITEMS]),
-          .upset_o     (segment_upset[b][s])
-      );
-    end
-  end
-
-  // Corrections
-  assign upset_o = |segment_upset || pointer_upset;
 
   // Bank contents in datapath layout
   always_comb begin
@@ -128,8 +95,6 @@ module bae_tree_store
   assign read_stored = 8'((1 << item_width(int'(read_item_i))) - 1);
 `endif
 
-  `BAE_ASSERT(ReadbackStoredBits, (read_data_o & ~read_stored) == '0, clk_i, rst_ni)
-  `BAE_ASSERT(PointerSteps, 1'b1 |=> scrub_segment == SCRUB_SEGMENT_W'($past(scrub_segment) + 1),
-              clk_i, rst_ni)
+  `BAE_ASSERT(a_readback_stored_bits, (read_data_o & ~read_stored) == '0, clk_i, rst_ni)
 
 endmodule

@@ -39,6 +39,6 @@ module bae_weight_copy #(
   assign q_o = item_q;
 
   // Assertions
-  `BAE_ASSERT(UnstoredBitsClear, (item_q & ~ITEM_MASK) == '0, clk_i, rst_ni)
+  `BAE_ASSERT(a_unstored_bits_clear, (item_q & ~ITEM_MASK) == '0, clk_i, rst_ni)
 
 endmodule

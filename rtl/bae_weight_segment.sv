@@ -56,7 +56,7 @@ module bae_weight_segment #(
   end
 
   // Assertions
-  `BAE_ASSERT(OneItemWritten, $onehot0(write_i), clk_i, rst_ni)
-  `BAE_ASSERT(VotedItemsStored, (voted_o & ~ITEM_MASK) == '0, clk_i, rst_ni)
+  `BAE_ASSERT(a_one_item_written, $onehot0(write_i), clk_i, rst_ni)
+  `BAE_ASSERT(a_voted_items_stored, (voted_o & ~ITEM_MASK) == '0, clk_i, rst_ni)
 
 endmodule

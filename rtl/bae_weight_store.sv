@@ -2,7 +2,8 @@
 // scrubber visits segment i of both banks in cycle i mod 32, and a visited
 // segment whose copies disagree is rewritten with the voted value, except for
 // an item written in the same cycle, which takes the new value. Segments differ
-// only in the bits their items store, so few distinct segments are built.
+// only in the bits their items store, so few distinct segments are built. The
+// tree store uses the same bank module with its own item masks.
 `include "bae_assert.svh"
 
 module bae_weight_store
@@ -21,12 +22,7 @@ module bae_weight_store
   localparam int unsigned BANKS = 2;
   localparam int unsigned SLOTS = SEGMENTS * ITEMS_PER_SEGMENT;
 
-  logic      [SEGMENT_W-1:0]                                      scrub_segment;
-  logic      [ SEGMENTS-1:0]                                      scrub_visit;
-  logic                                                           pointer_upset;
-  logic      [    BANKS-1:0][SEGMENTS-1:0][ITEMS_PER_SEGMENT-1:0] item_written;
-  bae_item_t [    BANKS-1:0][   SLOTS-1:0]                        voted;
-  logic      [    BANKS-1:0][SEGMENTS-1:0]                        segment_upset;
+  bae_item_t [BANKS-1:0][SLOTS-1:0] voted;
 
   // Bits stored by the items of the segment starting at first_item
   function automatic bae_item_t [ITEMS_PER_SEGMENT-1:0] segment_mask(input int unsigned first_item);
@@ -35,61 +31,35 @@ module bae_weight_store
     end
   endfunction
 
-  // Scrub pointer
-  bae_tmr_reg #(
-      .WIDTH(SEGMENT_W)
-  ) u_scrub_pointer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (scrub_segment + SEGMENT_W'(1)),
-      .q_o       (scrub_segment),
-      .mismatch_o(pointer_upset)
-  );
+  // Bits stored by every slot of a bank
+  function automatic bae_item_t [SLOTS-1:0] bank_mask();
+    for (int s = 0; s < SEGMENTS; s++) begin
+      bank_mask[s*ITEMS_PER_SEGMENT+:ITEMS_PER_SEGMENT] = segment_mask(s * ITEMS_PER_SEGMENT);
+    end
+  endfunction
 
-  // Write, scrub and read selection
-  bae_store_access #(
+  // Banks, scrubber and access
+  bae_store_banks #(
       .ITEM_W       (ITEM_W),
       .BANKS        (BANKS),
       .SEGMENTS     (SEGMENTS),
       .SEGMENT_ITEMS(ITEMS_PER_SEGMENT),
       .ITEMS        (ITEMS),
-      .ADDR_W       (ITEM_ADDR_W)
-  ) u_access (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_valid_i  (item_write_i.valid),
-      .write_bank_i   (item_write_i.bank),
-      .write_item_i   (item_write_i.item),
-      .scrub_segment_i(scrub_segment),
-      .read_bank_i    (item_read_bank_i),
-      .read_item_i    (item_read_addr_i),
-      .voted_i        (voted),
-      .scrub_visit_o  (scrub_visit),
-      .item_written_o (item_written),
-      .read_data_o    (item_read_data_o)
+      .ADDR_W       (ITEM_ADDR_W),
+      .ITEM_MASK    (bank_mask())
+  ) u_banks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(item_write_i.valid),
+      .write_bank_i (item_write_i.bank),
+      .write_item_i (item_write_i.item),
+      .write_data_i (item_write_i.data),
+      .read_bank_i  (item_read_bank_i),
+      .read_item_i  (item_read_addr_i),
+      .read_data_o  (item_read_data_o),
+      .voted_o      (voted),
+      .upset_o      (upset_o)
   );
-
-  // Segments
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
-      localparam int unsigned FIRST_ITEM = s * ITEMS_PER_SEGMENT;
-
-      bae_weight_segment #(
-          .ITEM_MASK(segment_mask(FIRST_ITEM))
-      ) u_segment (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .write_i     (item_written[b][s]),
-          .write_data_i(item_write_i.data),
-          .scrub_i     (scrub_visit[s]),
-          .voted_o     (voted[b][FIRST_ITEM+:ITEMS_PER_SEGMENT]),
-          .upset_o     (segment_upset[b][s])
-      );
-    end
-  end
-
-  // Corrections
-  assign upset_o = |segment_upset || pointer_upset;
 
   // Bank contents in datapath layout
   always_comb begin
@@ -116,9 +86,12 @@ module bae_weight_store
   end
 
   // Assertions
-  `BAE_ASSERT(ReadbackNarrowClear, (item_read_data_o & ~item_mask(item_read_addr_i, 8'hFF)) == '0,
-              clk_i, rst_ni)
-  `BAE_ASSERT(PointerSteps, 1'b1 |=> scrub_segment == SEGMENT_W'($past(scrub_segment) + 1), clk_i,
-              rst_ni)
+`ifdef BAE_ASSERTIONS_ON
+  bae_item_t read_stored;
+
+  assign read_stored = item_mask(item_read_addr_i, 8'hFF);
+`endif
+
+  `BAE_ASSERT(a_readback_narrow_clear, (item_read_data_o & ~read_stored) == '0, clk_i, rst_ni)
 
 endmodule

@@ -16,7 +16,7 @@ BRANCH_TARGET = 90.0
 UNITS = (
     ("input capture and lane receiver", ("bae_input_capture*", "bae_lane_*")),
     ("sequencer", ("bae_sequencer*",)),
-    ("weight store", ("bae_weight_*", "bae_store_access*")),
+    ("weight store", ("bae_weight_*", "bae_store_*")),
     ("conv layer", ("bae_conv_*",)),
     ("dense layer", ("bae_dense_*",)),
     ("MAC array", ("bae_mac_*",)),
@@ -30,7 +30,7 @@ UNITS = (
 CLASSIFIER_UNITS = (
     ("link receiver", ("bae_link_receiver*",)),
     ("decision sequencer", ("bae_decision_sequencer*",)),
-    ("tree store", ("bae_tree_store*", "bae_weight_*", "bae_store_access*")),
+    ("tree store", ("bae_tree_store*", "bae_weight_*", "bae_store_*")),
     ("tree evaluator", ("bae_tree_evaluator*",)),
     ("score unit", ("bae_score_unit*",)),
     ("I2C bus and registers", ("bae_classifier_regs*", "bae_i2c_*")),

@@ -13,7 +13,7 @@ if [ "$block" = classifier ]; then
   control_files="bae_link_receiver:3 bae_decision_sequencer:2 bae_tree_store:2 bae_classifier_regs:3"
   data_files="bae_tree_evaluator:4 bae_score_unit:6"
 else
-  control_files="bae_lane_rx bae_sequencer bae_weight_store bae_store_access bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
+  control_files="bae_lane_rx bae_sequencer bae_weight_store bae_store_access bae_store_banks bae_weight_segment bae_fcmd_decoder bae_i2c_bus bae_i2c_regs"
   data_files="bae_input_capture bae_conv_layer bae_dense_layer bae_mac_array bae_adder_tree bae_framer"
 fi
 
@@ -107,7 +107,7 @@ test_of() {
   case $1 in
     bae_lane_rx | bae_input_capture) echo unit-capture ;;
     bae_sequencer) echo unit-sequencer ;;
-    bae_weight_store | bae_store_access | bae_weight_segment) echo unit-store ;;
+    bae_weight_store | bae_store_access | bae_store_banks | bae_weight_segment) echo unit-store ;;
     bae_fcmd_decoder) echo unit-fcmd ;;
     bae_i2c_bus | bae_i2c_regs) echo unit-i2c ;;
     bae_conv_layer | bae_dense_layer | bae_mac_array | bae_adder_tree) echo unit-mac ;;

@@ -1,8 +1,8 @@
 # Mutant runs: every row of dv/mutants/mutants.tsv whose unit is in MUTANT_UNITS
 MUTANT_UNITS ?= bae_lane_rx bae_input_capture bae_sequencer bae_weight_store bae_fcmd_decoder \
   bae_i2c_bus bae_i2c_regs bae_conv_layer bae_dense_layer bae_mac_array bae_framer \
-  bae_link_receiver bae_decision_sequencer bae_tree_store bae_tree_evaluator bae_score_unit \
-  bae_classifier_regs
+  bae_link_receiver bae_decision_sequencer bae_tree_store bae_store_banks bae_tree_evaluator \
+  bae_score_unit bae_classifier_regs
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_JOB_FLAGS = $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
 MUTANT_TABLE := dv/mutants/mutants.tsv

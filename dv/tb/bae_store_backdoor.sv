@@ -28,17 +28,17 @@ module bae_store_backdoor
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
       for (genvar c = 0; c < COPIES; c++) begin : g_copy
-        assign copy_value[b][s][c] = dut.u_weight_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+        assign copy_value[b][s][c] = dut.u_weight_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
 
         always begin
           bae_item_t [ITEMS_PER_SEGMENT-1:0] value;
 
           wait (request_copies[c] && request_bank == b && request_segment == s);
           #1ps;
-          value = dut.u_weight_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+          value = dut.u_weight_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
           value[request_index] = request_toggle ? value[request_index] ^ request_value
                                                 : request_value;
-          dut.u_weight_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q = value;
+          dut.u_weight_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q = value;
           request_copies[c] = 1'b0;
         end
       end

@@ -89,7 +89,7 @@ int unsigned gated_edges = 0;
 for (genvar b = 0; b < BANKS; b++) begin : g_edge_bank
   for (genvar s = 0; s < STORE_SEGMENTS; s++) begin : g_edge_segment
     for (genvar c = 0; c < COPIES; c++) begin : g_edge_copy
-      always @(posedge `BAE_STORE_PATH.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.gated_clock) begin
+      always @(posedge `BAE_STORE_PATH.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.gated_clock) begin
         if (rst_n) gated_edges++;
       end
     end
@@ -234,10 +234,10 @@ task automatic write_gate_stuck(input int unsigned copy, input int unsigned offs
   b = copy == 1 ? 1 : 0;
   s = stuck_segment(copy);
   case (copy)
-    0: force `BAE_STORE_PATH.g_bank[0].g_segment[STUCK_SEGMENT_0].u_segment.g_copy[0].u_copy.enable_i = 1'b0;
-    1: force `BAE_STORE_PATH.g_bank[1].g_segment[STUCK_SEGMENT_1].u_segment.g_copy[1].u_copy.enable_i = 1'b0;
+    0: force `BAE_STORE_PATH.u_banks.g_bank[0].g_segment[STUCK_SEGMENT_0].u_segment.g_copy[0].u_copy.enable_i = 1'b0;
+    1: force `BAE_STORE_PATH.u_banks.g_bank[1].g_segment[STUCK_SEGMENT_1].u_segment.g_copy[1].u_copy.enable_i = 1'b0;
     default:
-    force `BAE_STORE_PATH.g_bank[0].g_segment[STUCK_SEGMENT_2].u_segment.g_copy[2].u_copy.enable_i = 1'b0;
+    force `BAE_STORE_PATH.u_banks.g_bank[0].g_segment[STUCK_SEGMENT_2].u_segment.g_copy[2].u_copy.enable_i = 1'b0;
   endcase
 
   model.blocked_bank = int'(b);
@@ -247,10 +247,10 @@ task automatic write_gate_stuck(input int unsigned copy, input int unsigned offs
   if (last_upset !== 1'b0) error("write with a stuck gate counted as an upset");
 
   case (copy)
-    0: release `BAE_STORE_PATH.g_bank[0].g_segment[STUCK_SEGMENT_0].u_segment.g_copy[0].u_copy.enable_i;
-    1: release `BAE_STORE_PATH.g_bank[1].g_segment[STUCK_SEGMENT_1].u_segment.g_copy[1].u_copy.enable_i;
+    0: release `BAE_STORE_PATH.u_banks.g_bank[0].g_segment[STUCK_SEGMENT_0].u_segment.g_copy[0].u_copy.enable_i;
+    1: release `BAE_STORE_PATH.u_banks.g_bank[1].g_segment[STUCK_SEGMENT_1].u_segment.g_copy[1].u_copy.enable_i;
     default:
-    release `BAE_STORE_PATH.g_bank[0].g_segment[STUCK_SEGMENT_2].u_segment.g_copy[2].u_copy.enable_i;
+    release `BAE_STORE_PATH.u_banks.g_bank[0].g_segment[STUCK_SEGMENT_2].u_segment.g_copy[2].u_copy.enable_i;
   endcase
   model.blocked_bank = -1;
   pending.push_back('{bank: b, item: s * STORE_SEGMENT_ITEMS + offset,
@@ -262,9 +262,9 @@ endtask
 task automatic flip_pointer(input int unsigned copy, input int unsigned bit_index);
   #1ps;
   case (copy)
-    0: `BAE_STORE_PATH.u_scrub_pointer.g_copy[0].u_copy.q_q[bit_index] ^= 1'b1;
-    1: `BAE_STORE_PATH.u_scrub_pointer.g_copy[1].u_copy.q_q[bit_index] ^= 1'b1;
-    default: `BAE_STORE_PATH.u_scrub_pointer.g_copy[2].u_copy.q_q[bit_index] ^= 1'b1;
+    0: `BAE_STORE_PATH.u_banks.u_scrub_pointer.g_copy[0].u_copy.q_q[bit_index] ^= 1'b1;
+    1: `BAE_STORE_PATH.u_banks.u_scrub_pointer.g_copy[1].u_copy.q_q[bit_index] ^= 1'b1;
+    default: `BAE_STORE_PATH.u_banks.u_scrub_pointer.g_copy[2].u_copy.q_q[bit_index] ^= 1'b1;
   endcase
   pointer_flipped = 1'b1;
 endtask

@@ -18,7 +18,7 @@ module bae_store_cover
     for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
       for (genvar c = 0; c < COPIES; c++) begin : g_copy
         assign copy_enable[b][s][c] =
-            bae_weight_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.enable_i;
+            bae_weight_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.enable_i;
       end
     end
   end

@@ -52,13 +52,13 @@ module bae_weight_store_miter_tb;
         if (upset) begin
           case (upset_copy)
             0:
-            u_check.u_faulty.g_bank[b].g_segment[s].u_segment.g_copy[0].u_copy.item_q = random_segment(
+            u_check.u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[0].u_copy.item_q = random_segment(
                 s);
             1:
-            u_check.u_faulty.g_bank[b].g_segment[s].u_segment.g_copy[1].u_copy.item_q = random_segment(
+            u_check.u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[1].u_copy.item_q = random_segment(
                 s);
             default:
-            u_check.u_faulty.g_bank[b].g_segment[s].u_segment.g_copy[2].u_copy.item_q = random_segment(
+            u_check.u_faulty.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[2].u_copy.item_q = random_segment(
                 s);
           endcase
         end
@@ -69,9 +69,10 @@ module bae_weight_store_miter_tb;
   always @(negedge clk) begin
     if (upset) begin
       case (upset_copy)
-        0: u_check.u_faulty.u_scrub_pointer.g_copy[0].u_copy.q_q = SEGMENT_W'($urandom);
-        1: u_check.u_faulty.u_scrub_pointer.g_copy[1].u_copy.q_q = SEGMENT_W'($urandom);
-        default: u_check.u_faulty.u_scrub_pointer.g_copy[2].u_copy.q_q = SEGMENT_W'($urandom);
+        0: u_check.u_faulty.u_banks.u_scrub_pointer.g_copy[0].u_copy.q_q = SEGMENT_W'($urandom);
+        1: u_check.u_faulty.u_banks.u_scrub_pointer.g_copy[1].u_copy.q_q = SEGMENT_W'($urandom);
+        default:
+        u_check.u_faulty.u_banks.u_scrub_pointer.g_copy[2].u_copy.q_q = SEGMENT_W'($urandom);
       endcase
     end
   end

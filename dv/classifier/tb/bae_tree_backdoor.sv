@@ -26,17 +26,17 @@ module bae_tree_backdoor
     for (genvar s = 0; s < SCRUB_SEGMENTS; s++) begin : g_segment
       for (genvar c = 0; c < COPIES; c++) begin : g_copy
         assign copy_value[b][s][c] =
-            dut.u_tree_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+            dut.u_tree_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
 
         always begin
           segment_value_t value;
 
           wait (request_copies[c] && request_bank == b && request_segment == s);
           #1ps;
-          value = dut.u_tree_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
+          value = dut.u_tree_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q;
           value[request_index] = request_toggle ? value[request_index] ^ request_value
                                                 : request_value;
-          dut.u_tree_store.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q = value;
+          dut.u_tree_store.u_banks.g_bank[b].g_segment[s].u_segment.g_copy[c].u_copy.item_q = value;
           request_copies[c] = 1'b0;
         end
       end

@@ -278,7 +278,7 @@ the power ring's via stacks.
 | `make synth` takes over an hour for the large autoencoder and `make power` about an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 71 minutes and the large classifier's 24 minutes, beside other runs, and took over two hours each on a more loaded machine. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 426,000 to 826,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both pass on this revision, run one by one with `BAE_COVERAGE=0`. |
-| Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
+| Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask`, `bank_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is checked by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks, every line of an assertion macro and the functions that only assertions call, and the row was kept as drawn. |
 | Mutant row 61 of the autoencoder is waived. | Its line is in a dense-layer function that only an assertion calls, and the function returns the same value with the fault. The netlist of the mutant equals the unchanged one, so it can be neither killed nor proved. It was counted as proved until the proof compared the two netlists. |
