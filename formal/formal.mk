@@ -111,10 +111,14 @@ FORMAL_FIRST_RESULTS = $(filter $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_FI
 # already fill the machine.
 FORMAL_SIM_THREADS ?= 1
 
+# Optimization of the model's C++. Each simulation runs for a second or less,
+# so -O0 halves its cost, most of which is the build at -Os.
+FORMAL_SIM_OPT ?= -O0
+
 # The testbenches write into the design's copies, which Verilator reports as
 # a second driver of those flops.
 FORMAL_SIM_FLAGS := --binary --timing --assert -j $(FORMAL_SIM_THREADS) -Wno-fatal -Wno-MULTIDRIVEN \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=$(FORMAL_SIM_OPT)
 FORMAL_SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+11
 
 # The recovery test scrambles state that the RTL's own invariants assume

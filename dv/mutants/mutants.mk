@@ -12,7 +12,9 @@ MUTANT_BUILD := $(BUILD_DIR)/mutants
 # one thread and without coverage, and a variable that a makefile does not use
 # is harmless. The OPT_ variables reach the C++ build that Verilator runs, where
 # -O0 halves the compile time and costs less than it saves on these short runs.
-MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
+# A test stops at its first failed run, which already kills the row, so a
+# unit test whose small build fails never builds its large one.
+MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 STOP_AT_FAILURE=yes \
   OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 CLS_SIM_TIMEOUT=86400
 
 # The classifier cases stop a simulation after CLS_SIM_TIMEOUT seconds and
@@ -22,6 +24,10 @@ MUTANT_MAKE_FLAGS ?= BAE_COVERAGE=0 VERILATOR_JOBS=1 TOP_JOBS=1 \
 # Flags added for one test. The large store bench simulates for about 100 s
 # of CPU time at -O0 and 20 s at -O1, which is worth the longer compile.
 MUTANT_MAKE_FLAGS_unit-store ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
+
+# The register map case runs 99,000 cycles, which take 102 s of CPU time at
+# -O0 and 31 s at -O1. The longer compile costs much less than that.
+MUTANT_MAKE_FLAGS_test-classifier-small-register_map ?= OPT_FAST=-O1
 
 # Tests whose benches take longest start first, and so do their rows
 MUTANT_SLOW_TESTS ?= unit-store test-classifier-small-register_map unit-tree_store
