@@ -11,6 +11,13 @@ TOP_VERILATOR_JOBS ?= 4
 TOP_JOBS ?=
 RUN_JOBS = $(if $(TOP_JOBS),-j $(TOP_JOBS))
 
+# With STOP_AT_FAILURE=yes a failed run fails its recipe and the runs after it
+# are not started. Mutant copies set it, because one failed run already kills
+# the row, and a unit test then skips the build of its second testbench.
+STOP_AT_FAILURE ?= no
+RUN_FAILED = $(if $(filter yes,$(STOP_AT_FAILURE)),; exit 1)
+RUN_KEEP_GOING = $(if $(filter yes,$(STOP_AT_FAILURE)),,-k)
+
 .PHONY: FORCE
 FORCE:
 
@@ -25,13 +32,23 @@ $(1)/$(2): $(4) $(1)/flags.txt
 	@mkdir -p $(1)
 	@rm -f $$@
 	@echo "verilate $(1)"
-	@$(if $(5),$(5) &&) $(VERILATOR) -j $(or $(6),$(VERILATOR_JOBS)) $(3) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
-	  || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
+	@$(if $(5),$(5) &&) $(VERILATOR) -j $(or $(6),$(VERILATOR_JOBS)) $(3) $(call TB_OPT,$(1)) --Mdir $(1) -o $(2) \
+	  > $(1)/build.log 2>&1 || { tail -n 40 $(1)/build.log; echo "FAIL  build $(1)  (log in $(1)/build.log)"; exit 1; }
 
 $(1)/flags.txt: FORCE
 	@mkdir -p $(1)
-	@echo '$(3)' | cmp -s - $$@ || echo '$(3)' > $$@
+	@echo '$(3) $(call TB_OPT,$(1))' | cmp -s - $$@ || echo '$(3) $(call TB_OPT,$(1))' > $$@
 endef
+
+# Testbenches whose runs take a second or less are compiled at -O0, which
+# costs less in the runs than it saves in the build. The store benches
+# simulate for longer and keep Verilator's default. An OPT_FAST given to make,
+# as in the mutant copies, applies to every testbench instead.
+TB_QUICK_BUILDS ?= build/unit/%
+TB_QUICK_EXCEPT ?= build/unit/store/% build/unit/tree_store/%
+TB_QUICK_OPT ?= -O0
+TB_OPT = $(if $(filter undefined default,$(origin OPT_FAST)),$(if $(filter $(TB_QUICK_BUILDS),$(1)),$(if \
+  $(filter $(TB_QUICK_EXCEPT),$(1)),,-MAKEFLAGS OPT_FAST=$(TB_QUICK_OPT))))
 
 # Unit tests
 # Each unit.mk builds its testbench once per build and adds one rule per run:
@@ -47,7 +64,7 @@ build/unit/$(1)/$(2)/$(3)/result: $(4)
 	@rm -f $$@ $$(@D)/coverage.dat
 	@if $(4) $(5) $(call SIM_COVERAGE_ARGS,$$(@D)) > $$(@D)/sim.log 2>&1; \
 	then echo pass > $$@; echo "pass  unit $(1) $(2) $(3)"; \
-	else echo fail > $$@; tail -n 20 $$(@D)/sim.log; echo "FAIL  unit $(1) $(2) $(3)  (log in $$(@D))"; fi
+	else echo fail > $$@; tail -n 20 $$(@D)/sim.log; echo "FAIL  unit $(1) $(2) $(3)  (log in $$(@D))"$(RUN_FAILED); fi
 endef
 
 UNIT_NAMES = $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
@@ -109,7 +126,7 @@ build/tests/$(1)/$(2)/result: build/tb-$(1)/bae_tb dv/tests/cases/$(2).py dv/mod
 	  && $(PYTHON) dv/model/bae_model.py $$(@D)/scenario.txt $$(@D)/trace.txt --upsets $$(@D)/upsets.txt \
 	     > $$(@D)/model.log 2>&1; \
 	then echo pass > $$@; echo "pass  $(1) $(2)"; \
-	else echo fail > $$@; echo "FAIL  $(1) $(2)  (logs in $$(@D))"; fi
+	else echo fail > $$@; echo "FAIL  $(1) $(2)  (logs in $$(@D))"$(RUN_FAILED); fi
 endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach case,$(TOP_CASES),$(eval $(call TOP_CASE_RULE,$(build),$(case)))))
@@ -132,7 +149,7 @@ endef
 # Removes the results in $$results with their coverage data and makes them again
 define RUN_RESULTS
 for result in $$results; do rm -f $$result $${result%/result}/coverage.dat; done; \
-$(MAKE) --no-print-directory -k $(RUN_JOBS) $$results || true
+$(MAKE) --no-print-directory $(RUN_KEEP_GOING) $(RUN_JOBS) $$results || true
 endef
 
 # Counts the results in $$results. A missing result (testbench not built)
@@ -189,10 +206,12 @@ unit:
 	$(RUN_RESULTS); \
 	$(RESULT_SUMMARY)
 
+# The small build's runs come first, because its testbench builds faster
 define UNIT_TARGET_RULE
 .PHONY: unit-$(1)
 unit-$(1):
-	@results="$$(UNIT_RESULTS_$(1))"; \
+	@results="$$(filter build/unit/$(1)/small/%,$$(UNIT_RESULTS_$(1))) \
+	  $$(filter-out build/unit/$(1)/small/%,$$(UNIT_RESULTS_$(1)))"; \
 	$$(RUN_RESULTS); \
 	$$(RESULT_SUMMARY)
 endef
