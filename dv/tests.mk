@@ -40,12 +40,13 @@ $(1)/flags.txt: FORCE
 	@echo '$(3) $(call TB_OPT,$(1))' | cmp -s - $$@ || echo '$(3) $(call TB_OPT,$(1))' > $$@
 endef
 
-# Testbenches whose runs take a second or less are compiled at -O0, which
-# costs less in the runs than it saves in the build. The store benches
-# simulate for longer and keep Verilator's default. An OPT_FAST given to make,
-# as in the mutant copies, applies to every testbench instead.
+# Unit testbenches whose runs take a few seconds at most are compiled at
+# -O0, which costs less in the runs than it saves in the build. The store
+# benches simulate for longer, and the I2C bench gains as much in its build
+# as it loses in its run, so they keep Verilator's default. An OPT_FAST given
+# to make, as in the mutant copies, applies to every testbench instead.
 TB_QUICK_BUILDS ?= build/unit/%
-TB_QUICK_EXCEPT ?= build/unit/store/% build/unit/tree_store/%
+TB_QUICK_EXCEPT ?= build/unit/store/% build/unit/tree_store/% build/unit/i2c/%
 TB_QUICK_OPT ?= -O0
 TB_OPT = $(if $(filter undefined default,$(origin OPT_FAST)),$(if $(filter $(TB_QUICK_BUILDS),$(1)),$(if \
   $(filter $(TB_QUICK_EXCEPT),$(1)),,-MAKEFLAGS OPT_FAST=$(TB_QUICK_OPT))))
