@@ -111,7 +111,7 @@ FORMAL_FIRST_RESULTS = $(filter $(addprefix $(FORMAL_BUILD)/results/,$(FORMAL_FI
 # already fill the machine.
 FORMAL_SIM_THREADS ?= 1
 
-# Optimization of the model's C++. Each simulation runs for a second or less,
+# Optimization of the model's C++. Each simulation runs for about a second at most,
 # so -O0 halves its cost, most of which is the build at -Os.
 FORMAL_SIM_OPT ?= -O0
 
