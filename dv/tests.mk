@@ -37,7 +37,8 @@ $(1)/$(2): $(4) $(1)/flags.txt
 
 $(1)/flags.txt: FORCE
 	@mkdir -p $(1)
-	@echo '$(3) $(call TB_OPT,$(1))' | cmp -s - $$@ || echo '$(3) $(call TB_OPT,$(1))' > $$@
+	@echo '$(3)$(if $(call TB_OPT,$(1)), $(call TB_OPT,$(1)))' | cmp -s - $$@ \
+	  || echo '$(3)$(if $(call TB_OPT,$(1)), $(call TB_OPT,$(1)))' > $$@
 endef
 
 # Unit testbenches whose runs take a few seconds at most are compiled at
