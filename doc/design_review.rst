@@ -136,7 +136,8 @@ known issues in the README.
        framer in the cycle it appears, so a frame due next would still start.
      - major
      - The framer starts a frame only while the sequencer's current view is in RUN.
-     - Top-level case ``sequencer_illegal_state``; assertion ``a_start_in_run``; proofs
+     - Top-level cases ``sequencer_illegal_state`` and ``sequencer_illegal_sending``; assertion
+       ``a_start_in_run``; proofs
        ``latency.frames``, ``recovery.small_prove`` and ``recovery.large_prove`` with the stage
        controls free in the start state
    * - T3

@@ -196,6 +196,21 @@ class Case:
         dense = self.random.choice([-32, 31], (build.latents, build.conv_outputs))
         self.set_bank(bank, np.zeros(build.channels, dtype=np.int64), conv, dense, conv_shift, dense_shift)
 
+    def alternating_bank(self, bank, sign, conv_shift, dense_shift):
+        """Weights at the ends of their range, alternating in sign by filter and by latent, no calibration shift.
+
+        Sign 1 gives filter 0 the weight 31 and latent 0 the weight -32, and sign -1 the other end."""
+        build = self.build
+        high = (np.arange(build.filters) % 2 == 0) == (sign > 0)
+        conv = np.repeat(np.where(high, 31, -32)[:, None], bae_model.TAPS, axis=1)
+        low = (np.arange(build.latents) % 2 == 0) == (sign > 0)
+        dense = np.repeat(np.where(low, -32, 31)[:, None], build.conv_outputs, axis=1)
+        self.set_bank(bank, np.zeros(build.channels, dtype=np.int64), conv, dense, conv_shift, dense_shift)
+
+    def bank_view(self, bank):
+        """Numeric configuration of a bank as the case has set it."""
+        return bae_model.BankView(self.build, [self.items.get((bank, item), 0) for item in range(self.build.items)])
+
     # Timing estimates
 
     def frame_cycle(self, index, lane=0):
