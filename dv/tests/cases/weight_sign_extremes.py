@@ -9,10 +9,12 @@ FULL = 0xFFF
 CONTROL = 0x0010
 
 # Bank 0 clamps every conv output and latent. Bank 1 rounds the conv sums so
-# that one, two or more full taps give different activations, and its dense
-# shift is fitted to the frames so that most latents stay inside their range.
+# that one, two or more full taps give different activations. Its dense
+# shift is the one that puts the most negative sums exactly half way between
+# two latents, where a floor and a rounding of the magnitude differ, while at
+# least IN_RANGE of the latents stay clear of the clamp.
 CONV_SHIFT_ROUNDED = 6
-LATENT_TARGET = 100
+IN_RANGE = 0.9
 
 
 def patterns(case):
@@ -61,13 +63,22 @@ def bank_latents(case, bank, frames):
 def build(case):
     mixed = patterns(case)
 
-    # Dense shift of bank 1 fitted to its sums over the patterns
+    # Dense shift of bank 1 from its sums over the patterns
     case.alternating_bank(1, -1, CONV_SHIFT_ROUNDED, 0)
     view = case.bank_view(1)
-    sums = [bae_model.dense_layer(bae_model.requantize_conv(
+    sums = np.concatenate([bae_model.dense_layer(bae_model.requantize_conv(
         bae_model.convolve(case.build, bae_model.calibrate(frame, view.calib), view.conv), view.conv_shift),
-        view.dense) for frame in mixed]
-    dense_shift = case.fitting_shift(np.abs(np.concatenate(sums)), LATENT_TARGET)
+        view.dense) for frame in mixed])
+    dense_shift, halves = None, -1
+    for shift in range(1, 32):
+        rounded = bae_model.round_shift(sums, shift)
+        if np.mean((rounded > -128) & (rounded < 127)) < IN_RANGE:
+            continue
+        count = np.sum((sums < 0) & (sums % (1 << shift) == 1 << (shift - 1)) & (rounded > -128))
+        if count > halves:
+            dense_shift, halves = shift, count
+    if not halves:
+        case.error("no dense shift puts a negative sum half way between two latents")
     case.alternating_bank(0, 1, 0, 0)
     case.alternating_bank(1, -1, CONV_SHIFT_ROUNDED, dense_shift)
 
