@@ -310,7 +310,8 @@ segments of ``ceil(ITEMS / 32)`` consecutive items (23 large, 12 small). A backg
 visits segment *i* of both banks in the cycles *c* with (*c* - *R* - 2) mod 32 = *i*, counted from
 the release of ``rst_ni`` in cycle *R*. A visited segment in which any copy disagrees is rewritten
 with the voted value, so a flipped copy is repaired within 32 cycles. Each copy of each segment has
-its own clock gate.
+its own clock gate, and the copy gates of one copy index of a bank sit behind a group gate that
+opens only for a write to that bank or a repair in it (Tree store group gates).
 
 I2C target and registers
 ========================

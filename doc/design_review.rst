@@ -13,7 +13,9 @@ of the held registers clocked on change, described in the Power document. The ro
 from the review of the dense schedule described in the Dense schedule document, made on that page
 and the specification before the change was built. The rows marked K come from the review of the
 trigger classifier's plan, by a reviewer who had the requirements and both plans and no part in
-them, before its RTL was written. A row whose covering test does not pass yet is also listed under
+them, before its RTL was written. The rows marked G come from the review of the tree store's group
+gates, described in the Tree store group gates document, made on that page before the change was
+built. A row whose covering test does not pass yet is also listed under
 known issues in the README.
 
 .. list-table::
@@ -283,3 +285,19 @@ known issues in the README.
      - An index item keeps its low 4 bits, readback returns what is stored, and indices 8 to 15
        select the value 0 in the small build.
      - Classifier cases ``index_past_features`` and ``i2c_bank_load``
+   * - G1
+     - A group gate latch flips to 1 in the clock-high phase of a cycle whose write or repair of
+       copy *c* is due at the next edge. The copy gates behind the closed group are transparent and
+       pass their set enable, so copy *c* loads early. An early repair goes uncounted in
+       ``UPSETS``, and a write after an early load is counted although no copy flipped.
+     - minor
+     - No RTL change. The failing-case table and the Upset protection document give both
+       ``UPSETS`` outcomes, which a flip of a copy gate latch already had.
+     - Unit test ``unit-tree_store``, test ``group_latch_flip``
+   * - G2
+     - A group gate enable held low in the repair visit of a flipped copy leaves the flip to the
+       next visit, which counts it a second time and repairs it up to 64 cycles after the flip.
+     - minor
+     - No RTL change. The table gives the write case (one count, repaired within 32 cycles) and
+       the repair case (two counts) apart.
+     - Unit test ``unit-tree_store``, test ``group_closed_repair``

@@ -1259,7 +1259,8 @@ Results
 
 The figures *before* are of the RTL before the changes below, with the netlists of ``make
 synth-classifier-small`` and ``make synth-classifier-large`` of that RTL. The figures *after* are
-of this revision. Both builds were synthesized on this RTL with ``make synth-classifier-small``
+of the revision before the tree store's group gates, which were measured on their own afterwards
+(section Tree store group gates below). Both builds were synthesized on this RTL with ``make synth-classifier-small``
 and ``make synth-classifier-large``, and every flop of the copies is still in the netlist (15,345
 in the small build and 29,553 in the large one). ``make power-classifier-small`` and ``make
 power-classifier-large`` then measured each netlist as synthesized and at the placement start. In
@@ -1668,10 +1669,9 @@ More than half of the small build's power is clock power (1.016 of 1.839 mW), mo
 registers that reload while they change or in gates that take the clock in every cycle. The
 receiver's state (``u_control``, 13 bits) changes in every cycle of back-to-back frames, so its 39
 copy flops reload at every edge. The sequencer still clocks its 153 copy flops in five cycles of
-eight (0.361 mW of clock power). The tree store's 180 copy gates take the clock in every cycle,
-although their segments are clocked only by a write or a repair, and its scrub pointer counts in
-every cycle. The store draws 0.246 mW of clock power, and the clock gates of the whole classifier
-0.277 mW.
+eight (0.361 mW of clock power). The tree store's 180 copy gates took the clock in every cycle,
+although their segments are clocked only by a write or a repair, and the store drew 0.246 mW of
+clock power. They now sit behind six group gates (section Tree store group gates below).
 
 The data power is mostly the tree evaluator's (0.538 mW, and 1.633 mW in the large build). Every
 feature bit that changes reaches the feature multiplexers of all 112 nodes, whose selects are
@@ -1683,3 +1683,37 @@ nodes and twice the features, and its evaluator alone draws 1.759 mW of the 2 mW
 The split of the evaluator's data power by cell type was summed from OpenSTA's power per instance
 in a ``make power-classifier-small`` run on an earlier synthesis of this RTL, and was not repeated
 on the netlists above.
+
+Tree store group gates
+----------------------
+
+Each copy index of each bank of the tree store now has a group gate in front of its copy gates,
+which opens only for a write to the bank or a repair in it (Tree store group gates document). The
+small build was synthesized with ``make synth-classifier-small`` and measured with ``make
+power-classifier-small`` before and after the change, and the model matched all 1,099 decisions
+of every netlist.
+
+.. list-table:: Small build, before and after the group gates (mW)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Netlist
+     - Total before
+     - Total after
+     - Tree store before
+     - Tree store after
+   * - placement start
+     - 1.844
+     - 1.659
+     - 0.302
+     - 0.120
+   * - as synthesized
+     - 1.920
+     - 1.735
+     - 0.406
+     - 0.225
+
+The tree store's clock power went from 0.246 to 0.065 mW, and the other units moved by at most
+0.004 mW. The *before* figures differ from the totals above (1.839 and 1.909 mW) because the bank
+module shared by both stores changed the netlist's cell count, not its flops. The large build was
+not measured with the group gates.

@@ -83,6 +83,13 @@ decode and the readback) are placed in ``bae_store_banks`` (instance ``u_banks``
 classifier's tree store uses as well. The store itself keeps only the item masks and the bank
 layout.
 
+A flip of a copy gate's latch in a clock-high phase gives its copy an extra edge in mid-cycle. The
+copy then loads its segment's next value early, the written item or the voted value, so no item
+goes wrong, but ``UPSETS`` can be one off. A repair made early is not counted, because the copies
+agree at the next edge, and a write that follows an early load meets copies that disagree and is
+counted. In the classifier's tree store the copy gates sit behind group gates (Tree store group
+gates), whose latch flips have the same effect.
+
 A segment is parameterized by ``ITEM_MASK``, the bits that each of its items stores, and not by
 its position. Segments with the same kind of items are therefore the same module. The small build
 has five kinds and the large build three, and every segment of the large build from 1 to 30, for

@@ -91,6 +91,7 @@ module bae_weight_segment_miter #(
       .ITEM_MASK (ITEM_MASK)
   ) u_reference (
       .clk_i       (clk_i),
+      .copy_clk_i  ({COPIES{clk_i}}),
       .rst_ni      (rst_ni),
       .write_i     (write_i),
       .write_data_i(write_data_i),
@@ -105,6 +106,7 @@ module bae_weight_segment_miter #(
       .ITEM_MASK (ITEM_MASK)
   ) u_faulty (
       .clk_i       (clk_i),
+      .copy_clk_i  ({COPIES{clk_i}}),
       .rst_ni      (rst_ni),
       .write_i     (write_i),
       .write_data_i(write_data_i),

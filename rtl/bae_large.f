@@ -14,6 +14,7 @@ rtl/bae_sequencer.sv
 rtl/bae_weight_copy.sv
 rtl/bae_weight_segment.sv
 rtl/bae_store_access.sv
+rtl/bae_group_gate.sv
 rtl/bae_store_banks.sv
 rtl/bae_weight_store.sv
 rtl/bae_conv_layer.sv

@@ -2,7 +2,9 @@
 // scrub pointer and the write, scrub and read selection. The weight store and
 // the tree store are both built from it and only map the voted items to their
 // bank layout. ITEM_MASK gives the bits that each slot of a bank stores, and
-// every segment takes its share of it.
+// every segment takes its share of it. With GROUP_GATES set, copy c of every
+// segment of a bank is clocked through a group gate of its own, which stays
+// closed unless the bank is written or one of its segments repaired.
 `include "bae_assert.svh"
 
 module bae_store_banks #(
@@ -15,7 +17,8 @@ module bae_store_banks #(
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned SEGMENT_W = $clog2(SEGMENTS),
     localparam int unsigned SLOTS = SEGMENTS * SEGMENT_ITEMS,
-    parameter logic [SLOTS-1:0][ITEM_W-1:0] ITEM_MASK = '1
+    parameter logic [SLOTS-1:0][ITEM_W-1:0] ITEM_MASK = '1,
+    parameter bit GROUP_GATES = 1'b0
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -29,6 +32,8 @@ module bae_store_banks #(
     output logic [ BANKS-1:0][SLOTS-1:0][ITEM_W-1:0] voted_o,
     output logic                                     upset_o
 );
+
+  localparam int unsigned COPIES = 3;
 
   logic [SEGMENT_W-1:0]                                  scrub_segment;
   logic [ SEGMENTS-1:0]                                  scrub_visit;
@@ -72,6 +77,28 @@ module bae_store_banks #(
 
   // Segments
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [COPIES-1:0] copy_clock;
+
+    // A group gate reaches one copy index only, so that a fault in it leaves
+    // two copies of every item untouched
+    if (GROUP_GATES) begin : g_grouped
+      for (genvar c = 0; c < COPIES; c++) begin : g_clock
+        bae_group_gate #(
+            .BANK_W  (BANK_W),
+            .BANK    (b),
+            .SEGMENTS(SEGMENTS)
+        ) u_group (
+            .clk_i          (clk_i),
+            .write_valid_i  (write_valid_i),
+            .write_bank_i   (write_bank_i),
+            .segment_upset_i(segment_upset[b]),
+            .gclk_o         (copy_clock[c])
+        );
+      end
+    end else begin : g_core_clock
+      assign copy_clock = {COPIES{clk_i}};
+    end
+
     for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
       localparam int unsigned FIRST_ITEM = s * SEGMENT_ITEMS;
 
@@ -81,6 +108,7 @@ module bae_store_banks #(
           .ITEM_MASK (ITEM_MASK[FIRST_ITEM+:SEGMENT_ITEMS])
       ) u_segment (
           .clk_i       (clk_i),
+          .copy_clk_i  (copy_clock),
           .rst_ni      (rst_ni),
           .write_i     (item_written[b][s]),
           .write_data_i(write_data_i),

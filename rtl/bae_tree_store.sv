@@ -54,7 +54,8 @@ module bae_tree_store
       .SEGMENT_ITEMS(SEGMENT_ITEMS),
       .ITEMS        (BANK_ITEMS),
       .ADDR_W       (BANK_ITEM_ADDR_W),
-      .ITEM_MASK    (bank_mask())
+      .ITEM_MASK    (bank_mask()),
+      .GROUP_GATES  (1'b1)
   ) u_banks (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

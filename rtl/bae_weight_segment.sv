@@ -3,15 +3,18 @@
 // clocked when one of its items is written or when the scrubber visits it
 // while any copy disagrees, and every copy then loads the voted items with the
 // written item replaced. ITEM_MASK gives the bits that each item stores, and
-// the item width and count default to those of the weight store.
+// the item width and count default to those of the weight store. Each copy
+// takes its clock from copy_clk_i, the core clock or a group gate's output.
 `include "bae_assert.svh"
 
 module bae_weight_segment #(
     parameter int unsigned ITEM_W = bae_pkg::ITEM_W,
     parameter int unsigned ITEM_COUNT = bae_pkg::ITEMS_PER_SEGMENT,
-    parameter logic [ITEM_COUNT-1:0][ITEM_W-1:0] ITEM_MASK = '1
+    parameter logic [ITEM_COUNT-1:0][ITEM_W-1:0] ITEM_MASK = '1,
+    localparam int unsigned COPIES = 3
 ) (
     input  logic                              clk_i,
+    input  logic [    COPIES-1:0]             copy_clk_i,
     input  logic                              rst_ni,
     input  logic [ITEM_COUNT-1:0]             write_i,
     input  logic [    ITEM_W-1:0]             write_data_i,
@@ -19,8 +22,6 @@ module bae_weight_segment #(
     output logic [ITEM_COUNT-1:0][ITEM_W-1:0] voted_o,
     output logic                              upset_o
 );
-
-  localparam int unsigned COPIES = 3;
 
   logic [ITEM_COUNT-1:0][ITEM_W-1:0] copy_q       [COPIES];
   logic [ITEM_COUNT-1:0][ITEM_W-1:0] segment_d;
@@ -47,7 +48,7 @@ module bae_weight_segment #(
         .ITEM_COUNT(ITEM_COUNT),
         .ITEM_MASK (ITEM_MASK)
     ) u_copy (
-        .clk_i   (clk_i),
+        .clk_i   (copy_clk_i[c]),
         .rst_ni  (rst_ni),
         .enable_i(clock_enable),
         .d_i     (segment_d),

@@ -6,3 +6,5 @@ lint_off -rule UNUSEDPARAM -file "*/bae_pkg.sv"
 // The store access decode is combinational, and its clock and reset serve only its assertions
 lint_off -rule UNUSEDSIGNAL -file "*/bae_store_access.sv" -match "Signal is not used: 'clk_i'"
 lint_off -rule UNUSEDSIGNAL -file "*/bae_store_access.sv" -match "Signal is not used: 'rst_ni'"
+// The segment's copies take their clocks from copy_clk_i, and the core clock serves only its assertions
+lint_off -rule UNUSEDSIGNAL -file "*/bae_weight_segment.sv" -match "Signal is not used: 'clk_i'"

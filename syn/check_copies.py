@@ -11,12 +11,17 @@ import tempfile
 from collections import defaultdict
 
 COPY_MODULE = re.compile(r"^\\(bae_tmr_copy|bae_weight_copy)\$")
+GROUP_MODULE = re.compile(r"^\\bae_group_gate\$")
 COPY_INDEX = re.compile(r"\.g_copy\[\d+\]")
 RTL_FLOP = re.compile(r"^\$_.*DFF")
 CELL_FLOP = re.compile(r"^sg13g2_s?df")
 RTL_GATE = re.compile(r"^\\?bae_clock_gate\$")
 CELL_GATE = "sg13g2_lgcp_1"
 INSTANCE = re.compile(r"^\s*(sg13g2_\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.M | re.S)
+MODULE_INSTANCE = re.compile(r"^\s*\\(bae_weight_copy|bae_group_gate)\$(\S+)\s+(\\\S+|\w+)\s*\((.*?)\);",
+                             re.M | re.S)
+BANK_SCOPE = re.compile(r"^(.*\.g_bank\[\d+\])\.")
+COPY_OF = re.compile(r"\.g_(?:copy|clock)\[(\d+)\]")
 PIN = re.compile(r"\.(\w+)\(\s*(.*?)\s*\)\s*(?:,|$)", re.S)
 
 
@@ -54,6 +59,45 @@ def copy_clocks(text, name):
     return gates, flops
 
 
+def group_clocks(text, rtl_groups):
+    """Checks that each group gate keeps one gate of its own on the core clock, and that every weight
+    copy of a bank with group gates is clocked by the group gate of its own copy index."""
+    failures = []
+    for name in rtl_groups:
+        gates, _ = copy_clocks(text, name)
+        if len(gates) != 1:
+            failures.append(f"{name[1:]}: {len(gates)} clock gates in the netlist, 1 in the RTL")
+        elif gates[0][0] != "clk_i" or gates[0][1] != "gclk_o":
+            failures.append(f"{name[1:]}: gate from {gates[0][0]} to {gates[0][1]}, not from clk_i to gclk_o")
+
+    # Clock nets of the copies and group gates, by bank scope and copy index
+    group_nets = {}
+    copy_nets = []
+    for kind, path, _, body in MODULE_INSTANCE.findall(text):
+        bank = BANK_SCOPE.match(path)
+        index = COPY_OF.findall(path)
+        pins = dict(PIN.findall(body))
+        if not bank or not index:
+            continue
+        key = (bank.group(1), index[-1])
+        if kind == "bae_group_gate":
+            if key in group_nets:
+                failures.append(f"{bank.group(1)}: two group gates for copy {index[-1]}")
+            group_nets[key] = pins.get("gclk_o", "").strip()
+        else:
+            copy_nets.append((path, key, pins.get("clk_i", "").strip()))
+
+    grouped = {bank for bank, _ in group_nets}
+    found = len(group_nets)
+    if found != len(rtl_groups):
+        failures.append(f"{found} group gates in the netlist, {len(rtl_groups)} in the RTL")
+    for path, key, net in copy_nets:
+        expected = group_nets.get(key) if key[0] in grouped else "clk_i"
+        if net != expected:
+            failures.append(f"{path}: clocked by {net or 'nothing'}, expected {expected}")
+    return failures, found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=["large", "small"], required=True)
@@ -76,6 +120,7 @@ def main():
     ])
     rtl = copy_cells(rtl_stats, RTL_FLOP)
     rtl_gates = copy_cells(rtl_stats, RTL_GATE)
+    rtl_groups = sorted(name for name in rtl_stats if GROUP_MODULE.match(name))
 
     netlist = copy_cells(
         module_stats([
@@ -129,6 +174,12 @@ def main():
         if not flops or any(flop != gated_clock for flop in flops):
             failures.append(f"{name[1:]}: flops not all clocked by the copy's own gate")
 
+    # A group gate in front of the copy gates of one bank must reach one copy
+    # index only, or a missed edge at a write would leave all three copies of
+    # the written item behind
+    group_failures, group_gates = group_clocks(text, rtl_groups)
+    failures += group_failures
+
     # The reset voters must stay the four fixed cells of the consensus form
     for reset in resets:
         kept = re.search(rf"^module \\bae_reset_sync\${args.top}\.{reset} .*?^endmodule", text, re.M | re.S)
@@ -141,7 +192,8 @@ def main():
         print(f"copy check: {failure}")
     print(f"copy check, {args.top} {args.build} build: {len(groups)} groups, {len(rtl)} copies, "
           f"{sum(rtl.values())} flops in the RTL, {sum(netlist.get(n, 0) for n in rtl)} in the netlist, "
-          f"{gated_copies} gated copies, {netlist_gates} gates in the netlist copies")
+          f"{gated_copies} gated copies, {netlist_gates} gates in the netlist copies"
+          + (f", {group_gates} group gates" if rtl_groups else ""))
     if not rtl:
         print("copy check: no copies found in the RTL")
         return 1

@@ -555,7 +555,7 @@ endtask
 initial begin
   test_reset_state();
   test_write_readback();
-  run_map_tests();
+  run_store_tests();
   test_scrub_timing();
   test_write_over_flip();
   test_write_during_scrub();

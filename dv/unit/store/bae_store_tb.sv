@@ -163,7 +163,7 @@ module bae_store_tb;
     end_test();
   endtask
 
-  task automatic run_map_tests();
+  task automatic run_store_tests();
     test_narrow_masking();
     test_backdoor_preload();
   endtask

@@ -1,8 +1,8 @@
 # Weight store unit test, large and small builds
 
 STORE_SOURCES := rtl/bae_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv \
-  rtl/bae_weight_copy.sv rtl/bae_weight_segment.sv rtl/bae_store_access.sv rtl/bae_store_banks.sv \
-  rtl/bae_weight_store.sv dv/tb/bae_store_backdoor.sv \
+  rtl/bae_weight_copy.sv rtl/bae_weight_segment.sv rtl/bae_store_access.sv rtl/bae_group_gate.sv \
+  rtl/bae_store_banks.sv rtl/bae_weight_store.sv dv/tb/bae_store_backdoor.sv \
   dv/tb/bae_store_cover.sv dv/tb/bae_store_model_pkg.sv \
   dv/unit/store/bae_store_tb.sv
 

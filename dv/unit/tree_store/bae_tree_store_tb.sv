@@ -172,9 +172,225 @@ module bae_tree_store_tb;
     end_test();
   endtask
 
-  task automatic run_map_tests();
+  // Group gates
+  // A held enable is forced, and a latch flip is deposited on the gate's
+  // latch in the clock-high phase, where the latch holds its value.
+  logic [BANKS-1:0][COPIES-1:0] group_held_low = '0;
+  logic [BANKS-1:0][COPIES-1:0] group_held_high = '0;
+  logic [BANKS-1:0][COPIES-1:0] group_latch_flip = '0;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_group_bank
+    for (genvar c = 0; c < COPIES; c++) begin : g_group_copy
+      always @(group_held_low[b][c] or group_held_high[b][c]) begin
+        if (group_held_low[b][c]) begin
+          force dut.u_tree_store.u_banks.g_bank[b].g_grouped.g_clock[c].u_group.enable = 1'b0;
+        end else if (group_held_high[b][c]) begin
+          force dut.u_tree_store.u_banks.g_bank[b].g_grouped.g_clock[c].u_group.enable = 1'b1;
+        end else begin
+          release dut.u_tree_store.u_banks.g_bank[b].g_grouped.g_clock[c].u_group.enable;
+        end
+      end
+
+      always @(posedge group_latch_flip[b][c]) begin
+        dut.u_tree_store.u_banks.g_bank[b].g_grouped.g_clock[c].u_group.u_gate.enable_latched = 1'b1;
+        group_latch_flip[b][c] = 1'b0;
+      end
+    end
+  end
+
+  // Copy c of segment s as the early edge of a flipped group latch loads it
+  function automatic void load_copy_early(input int unsigned b, input int unsigned s,
+                                          input int unsigned c);
+    for (int unsigned n = s * STORE_SEGMENT_ITEMS; n < (s + 1) * STORE_SEGMENT_ITEMS; n++) begin
+      if (item_write.valid && int'(item_write.bank) == b && int'(item_write.item) == n) begin
+        model.copies[b][n][c] = item_write.data & stored_mask(n);
+      end else begin
+        model.copies[b][n][c] = model.vote(b, n);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned pending_index(input int unsigned b, input int unsigned item);
+    foreach (pending[k]) begin
+      if (pending[k].bank == b && pending[k].item == item) return k;
+    end
+    error($sformatf("no pending flip of bank %0d item %0d", b, item));
+    return 0;
+  endfunction
+
+  // Group held closed, with the model told which copy misses its edge
+  function automatic void close_group(input int unsigned b, input int unsigned s,
+                                      input int unsigned c);
+    group_held_low[b][c] = 1'b1;
+    model.blocked_bank = int'(b);
+    model.blocked_segment = s;
+    model.blocked_copy = c;
+  endfunction
+
+  function automatic void release_group(input int unsigned b, input int unsigned c);
+    group_held_low[b][c] = 1'b0;
+    model.blocked_bank = -1;
+  endfunction
+
+  // A closed group leaves copy c of the written item stale, and the scrubber
+  // repairs it and counts it once
+  task automatic test_group_closed_write();
+    begin_test("group_closed_write");
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      int unsigned b;
+      int unsigned s;
+      int unsigned n;
+      int unsigned upsets_before;
+      item_t       data;
+
+      b = (c + 1) % BANKS;
+      align_populated(16);
+      s = segment_ahead(16);
+      n = random_item_in(s);
+      data = model.vote(b, n) ^ stored_mask(n);
+      upsets_before = upset_cycles;
+
+      close_group(b, s, c);
+      write(b, n, data);
+      if (last_upset !== 1'b0) error("write with a closed group counted as an upset");
+      release_group(b, c);
+      pending.push_back('{bank: b, item: n, cycle: cycle_count - 1 + STALE_COPY_START});
+
+      read(b, n);
+      cycle();
+      if (read_data !== data)
+        error($sformatf("group %0d closed: reads %h, expected %h", c, read_data, data));
+      if (u_backdoor.peek(b, n, c) === data) error("closed group let the write through");
+      drain();
+      if (upset_cycles - upsets_before != 1) error("repair after a closed group not counted once");
+    end
+    end_test();
+  endtask
+
+  // A group closed in the repair visit keeps the flip to the next visit, which
+  // counts it a second time
+  task automatic test_group_closed_repair();
+    begin_test("group_closed_repair");
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      int unsigned b;
+      int unsigned s;
+      int unsigned n;
+      int unsigned flip_cycle;
+      int unsigned upsets_before;
+
+      b = c % BANKS;
+      align_populated(6);
+      s = segment_ahead(6);
+      n = random_item_in(s);
+      upsets_before = upset_cycles;
+      flip_cycle = cycle_count;
+      flip_random_bit(b, n, c);
+      wait_for_visit(s);
+
+      close_group(b, s, c);
+      cycle();
+      if (last_upset !== 1'b1) error("visit with a closed group not counted");
+      release_group(b, c);
+      pending[pending_index(b, n)].cycle = cycle_count;
+
+      drain();
+      if (cycle_count - flip_cycle > 2 * STORE_SEGMENTS) error("flip outlived two visits");
+      if (upset_cycles - upsets_before != 2) error("flip behind a closed group not counted twice");
+    end
+    end_test();
+  endtask
+
+  // A group latch that flips to 1 in the clock-high phase clocks copy c of a
+  // segment whose enable was set after the rising edge. In a repair visit the
+  // copy is repaired half a cycle early and not counted. In a write cycle it
+  // takes the written value early and the write is counted as a correction.
+  task automatic test_group_latch_flip();
+    begin_test("group_latch_flip");
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      int unsigned b;
+      int unsigned s;
+      int unsigned n;
+      int unsigned upsets_before;
+      item_t       data;
+
+      // Repair visit
+      b = c % BANKS;
+      align_populated(6);
+      s = segment_ahead(6);
+      n = random_item_in(s);
+      flip_random_bit(b, n, c);
+      wait_for_visit((s + STORE_SEGMENTS - 1) % STORE_SEGMENTS);
+      upsets_before = upset_cycles;
+      @(posedge clk);
+      #2;
+      group_latch_flip[b][c] = 1'b1;
+      #1;
+      load_copy_early(b, s, c);
+      if (u_backdoor.peek(b, n, c) !== model.vote(b, n))
+        error("early edge did not repair the copy");
+      cycle();
+      cycle();
+      if (pending.size() != 0) error("flip not repaired by the early edge");
+      if (upset_cycles != upsets_before) error("early repair counted");
+
+      // Write cycle, with the write arriving after the rising edge
+      b = (c + 1) % BANKS;
+      align_populated(12);
+      s = segment_ahead(12);
+      n = random_item_in(s);
+      data = model.vote(b, n) ^ stored_mask(n);
+      upsets_before = upset_cycles;
+      @(posedge clk);
+      #2;
+      item_write.valid = 1'b1;
+      item_write.bank  = 1'(b);
+      item_write.item  = item_addr_t'(n);
+      item_write.data  = data;
+      #1;
+      group_latch_flip[b][c] = 1'b1;
+      #1;
+      load_copy_early(b, s, c);
+      if (u_backdoor.peek(b, n, c) !== data) error("early edge did not load the write");
+      cycle();
+      cycle();
+      read(b, n);
+      cycle();
+      if (read_data !== data) error("write lost after an early edge");
+      if (upset_cycles - upsets_before != 1) error("write after an early edge not counted once");
+    end
+    end_test();
+  endtask
+
+  // A group held open loads nothing, because the copy gates behind it stay
+  // closed, and writes and repairs go on as before
+  task automatic test_group_open();
+    begin_test("group_open");
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      int unsigned b;
+      int unsigned n;
+
+      b = c % BANKS;
+      group_held_high[b][c] = 1'b1;
+      cycles(STORE_SEGMENTS);
+      n = random_item();
+      write(b, n, item_t'($urandom));
+      n = random_item();
+      flip_random_bit(b, n, (c + 1) % COPIES);
+      drain();
+      cycles(STORE_SEGMENTS);
+      group_held_high[b][c] = 1'b0;
+      cycle();
+    end
+    end_test();
+  endtask
+
+  task automatic run_store_tests();
     test_item_map();
     test_unmapped_writes();
+    test_group_closed_write();
+    test_group_closed_repair();
+    test_group_latch_flip();
+    test_group_open();
   endtask
 
 endmodule

@@ -2,8 +2,8 @@
 
 TREE_STORE_SOURCES := rtl/bae_pkg.sv rtl/bae_classifier_pkg.sv rtl/bae_tmr_copy.sv rtl/bae_tmr_reg.sv \
   rtl/bae_clock_gate.sv rtl/bae_weight_copy.sv rtl/bae_weight_segment.sv rtl/bae_store_access.sv \
-  rtl/bae_store_banks.sv rtl/bae_tree_store.sv dv/classifier/tb/bae_tree_backdoor.sv \
-  dv/tb/bae_store_model_pkg.sv \
+  rtl/bae_group_gate.sv rtl/bae_store_banks.sv rtl/bae_tree_store.sv \
+  dv/classifier/tb/bae_tree_backdoor.sv dv/tb/bae_store_model_pkg.sv \
   dv/unit/tree_store/bae_tree_store_tb.sv
 
 # The backdoor writes the copies' flops, which Verilator reports as

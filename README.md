@@ -157,7 +157,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, as many as the RTL has, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles, `UPSETS` as the model counts | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | both builds pass: every output known from the first cycle of reset and 48 frames bit-exact, on the netlists of this revision. In the large build the copy list finds 390 copies, as many as the RTL has | `make netlist-test NETLIST_X_BUILDS="small large"` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.62 mW (7.61 mW as synthesized), met. Release 1.0: 9.19 mW. Large: 29.926 mW (41.437 mW as synthesized), missed. 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +6.64 ns. After buffering, setup +6.57 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +6.99 ns. After buffering, setup +6.60 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -79.8 ns on unbuffered high-fanout nets. After buffering, setup +2.29 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | six of eight units pass, the framer and input capture on this revision's RTL (table below). The MAC array and the weight store did not finish detailed routing (known issues) | `make pnr` |
@@ -176,10 +176,10 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large: 225 copies, as many as the RTL has, 159 flips (80 register, 79 tree item), 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
 | start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.839 mW (1.909 mW as synthesized), missed. Large: 3.175 mW (5.029 mW as synthesized), missed | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +8.09 ns. After buffering, setup +8.11 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.659 mW (1.735 mW as synthesized), missed. Large: 3.175 mW (5.029 mW as synthesized), missed, measured before the tree store's group gates | `make power` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.85 ns. After buffering, setup +8.11 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -57.6 ns on unbuffered high-fanout nets. After buffering, setup +6.88 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept, 93,936 cells at the placement start. Large 369,311 cells (208,516 of them synthesis buffers), 30,048 flops, 225 copies kept, 183,666 cells at the placement start | `make synth`, `make power` |
+| size | | small 162,005 cells (79,476 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept, 93,518 cells at the placement start. Large, before the tree store's group gates, 369,311 cells (208,516 of them synthesis buffers), 30,048 flops, 225 copies kept, 183,666 cells at the placement start | `make synth`, `make power` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 29,753 cells on the RTL before the sequencer and counter change. Routed globally without overflow with setup slack +0.25 ns at the slow corner, and detailed routing did not finish (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131). All 38 cover points are hit | `make coverage` |
@@ -201,24 +201,27 @@ hour on 8 cores.
 
 ### Synthesis by unit
 
-Cells, flops and area in um² of the autoencoder on this revision, from `make synth`, which keeps
-the units as separate modules so ABC maps one unit at a time.
+Cells, flops and area in um² of the autoencoder from `make synth`, which keeps the units as
+separate modules so ABC maps one unit at a time. The small build is of this revision. The large
+build was synthesized before the weight store and the tree store shared their bank module, which
+left the small build's flops as they were and moved its cells by ABC's mapping, in units whose RTL
+did not change as well.
 
 | unit | small cells | small flops | small area | large cells | large flops | large area |
 |---|---|---|---|---|---|---|
-| input capture | 1,773 | 466 | 38,901 | 5,273 | 1,360 | 113,122 |
+| input capture | 1,723 | 466 | 38,370 | 5,273 | 1,360 | 113,122 |
 | sequencer | 621 | 111 | 10,055 | 714 | 129 | 11,661 |
-| weight store | 38,370 | 6,267 | 623,039 | 501,964 | 58,827 | 7,309,780 |
-| conv layer | 9,364 | 243 | 103,384 | 85,507 | 1,282 | 796,299 |
-| dense layer | 14,962 | 631 | 181,432 | 224,507 | 2,057 | 2,015,432 |
+| weight store | 38,708 | 6,267 | 629,325 | 501,964 | 58,827 | 7,309,780 |
+| conv layer | 9,319 | 243 | 104,371 | 85,507 | 1,282 | 796,299 |
+| dense layer | 15,963 | 631 | 195,360 | 224,507 | 2,057 | 2,015,432 |
 | framer | 1,657 | 449 | 35,069 | 2,410 | 705 | 53,709 |
-| I2C target | 3,311 | 427 | 50,255 | 4,742 | 625 | 72,271 |
+| I2C target | 3,306 | 427 | 50,290 | 4,742 | 625 | 72,271 |
 | fast-command decoder | 474 | 75 | 7,441 | 474 | 75 | 7,441 |
 | reset synchronizers | 40 | 12 | 802 | 40 | 12 | 802 |
 | top level, outside the units | 5 | 0 | | 7 | 0 | |
-| total | 70,577 | 8,681 | | 825,638 | 65,072 | |
+| total | 71,816 | 8,681 | | 825,638 | 65,072 | |
 
-Buffers are 17,144 of the small build's cells and 439,731 of the large build's. "After buffering"
+Buffers are 17,385 of the small build's cells and 439,731 of the large build's. "After buffering"
 is the netlist timed again after OpenROAD's `repair_design -pre_placement` has buffered the
 high-fanout nets, with wires from the library's wire-load model, an ideal clock and no hold
 repair, as the flow does before it times a placed design. Recovery and removal on the resets are
@@ -270,7 +273,7 @@ the power ring's via stacks.
 | The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router went from 23,193 violations after the first iteration to none after the fifth. The antenna repair that follows had found 34 antenna violations and was rerouting them, so the run had no finished routing, DRC or timing report when these figures were taken. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
-| The classifier misses both power targets. Small: 1.839 mW against 1 mW. Large: 3.175 mW against 2 mW. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
+| The classifier misses both power targets. Small: 1.659 mW against 1 mW. Large: 3.175 mW against 2 mW, measured before the tree store's group gates. | Two attempts: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one), and the tree store's copy gates sit behind group gates that open only for a write or a repair (1.844 to 1.659 mW in the small build, `make power-classifier-small`). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
 | Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout, which would repair it, did not finish (known issue above). |
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
