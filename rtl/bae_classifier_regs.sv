@@ -316,13 +316,14 @@ module bae_classifier_regs
   assign upset_o = bus_upset || control_upset || decision_upset || decision_high_upset || fault_upset;
 
   // Assertions
-  `BAE_ASSERT(OneAccessPerCycle, !(write && read), clk_i, rst_ni)
-  `BAE_ASSERT(TreeWriteNotInUse, tree_write_o.valid |-> !status_i.bank_in_use[tree_write_o.bank],
+  `BAE_ASSERT(a_one_access_per_cycle, !(write && read), clk_i, rst_ni)
+  `BAE_ASSERT(a_tree_write_not_in_use,
+              tree_write_o.valid |-> !status_i.bank_in_use[tree_write_o.bank], clk_i, rst_ni)
+  `BAE_ASSERT(a_tree_write_mapped, tree_write_o.valid |-> 32'(tree_write_o.item) < BANK_ITEMS,
               clk_i, rst_ni)
-  `BAE_ASSERT(TreeWriteMapped, tree_write_o.valid |-> 32'(tree_write_o.item) < BANK_ITEMS, clk_i,
+  `BAE_ASSERT(a_refused_not_written, (write && !write_accept) |-> !tree_write_o.valid, clk_i,
               rst_ni)
-  `BAE_ASSERT(RefusedNotWritten, (write && !write_accept) |-> !tree_write_o.valid, clk_i, rst_ni)
-  `BAE_ASSERT(EnableOnWrite, !$past(control_write) |-> $stable(config_o.trigger_enable), clk_i,
+  `BAE_ASSERT(a_enable_on_write, !$past(control_write) |-> $stable(config_o.trigger_enable), clk_i,
               rst_ni)
 
 endmodule

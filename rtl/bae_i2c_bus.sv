@@ -269,12 +269,12 @@ module bae_i2c_bus
   assign upset_o      = line_mismatch || state_mismatch;
 
   // Assertions
-  `BAE_ASSERT(BitCountInRange, state_q.bit_count <= ACK_BIT, clk_i, rst_ni)
-  `BAE_ASSERT(PhaseLegal, state_q.phase <= BUS_READ, clk_i, rst_ni)
-  `BAE_ASSERT(OneTransferStrobe, !(write_o && read_o), clk_i, rst_ni)
-  `BAE_ASSERT(StrobeAtSclFall, (write_o || read_o) |-> scl_fall, clk_i, rst_ni)
-  `BAE_ASSERT(SdaChangesAtSclFall, $changed(sda_oe_o) |-> $past(scl_fall || start || stop), clk_i,
-              rst_ni)
-  `BAE_ASSERT(NoDriveWhileIdle, state_q.phase == BUS_IDLE |-> !sda_oe_o, clk_i, rst_ni)
+  `BAE_ASSERT(a_bit_count_in_range, state_q.bit_count <= ACK_BIT, clk_i, rst_ni)
+  `BAE_ASSERT(a_phase_legal, state_q.phase <= BUS_READ, clk_i, rst_ni)
+  `BAE_ASSERT(a_one_transfer_strobe, !(write_o && read_o), clk_i, rst_ni)
+  `BAE_ASSERT(a_strobe_at_scl_fall, (write_o || read_o) |-> scl_fall, clk_i, rst_ni)
+  `BAE_ASSERT(a_sda_changes_at_scl_fall, $changed(sda_oe_o) |-> $past(scl_fall || start || stop),
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_no_drive_while_idle, state_q.phase == BUS_IDLE |-> !sda_oe_o, clk_i, rst_ni)
 
 endmodule

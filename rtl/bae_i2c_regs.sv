@@ -242,14 +242,16 @@ module bae_i2c_regs
   assign upset_o = regs_mismatch;
 
   // Assertions
-  `BAE_ASSERT(OneAccessPerCycle, !(write_i && read_i), clk_i, rst_ni)
-  `BAE_ASSERT(ItemWriteNotInUse, item_write_o.valid |-> !bank_in_use_i[item_write_o.bank], clk_i,
+  `BAE_ASSERT(a_one_access_per_cycle, !(write_i && read_i), clk_i, rst_ni)
+  `BAE_ASSERT(a_item_write_not_in_use, item_write_o.valid |-> !bank_in_use_i[item_write_o.bank],
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_item_write_mapped, item_write_o.valid |-> 32'(item_write_o.item) < ITEMS, clk_i,
               rst_ni)
-  `BAE_ASSERT(ItemWriteMapped, item_write_o.valid |-> 32'(item_write_o.item) < ITEMS, clk_i, rst_ni)
-  `BAE_ASSERT(SwapOnWrite, swap_request_o |-> write_i, clk_i, rst_ni)
-  `BAE_ASSERT(LaneEnableOnWrite, !$past(enable_write) |-> $stable(config_o.lane_enable), clk_i,
+  `BAE_ASSERT(a_swap_on_write, swap_request_o |-> write_i, clk_i, rst_ni)
+  `BAE_ASSERT(a_lane_enable_on_write, !$past(enable_write) |-> $stable(config_o.lane_enable),
+              clk_i, rst_ni)
+  `BAE_ASSERT(a_sticky_held_clear, $past(status_held) |-> regs_q.sticky == '0, clk_i, rst_ni)
+  `BAE_ASSERT(a_fcmd_errors_held_clear, $past(status_held) |-> regs_q.fcmd_errors == '0, clk_i,
               rst_ni)
-  `BAE_ASSERT(StickyHeldClear, $past(status_held) |-> regs_q.sticky == '0, clk_i, rst_ni)
-  `BAE_ASSERT(FcmdErrorsHeldClear, $past(status_held) |-> regs_q.fcmd_errors == '0, clk_i, rst_ni)
 
 endmodule

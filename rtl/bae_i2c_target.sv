@@ -72,6 +72,7 @@ module bae_i2c_target
 
   assign upset_o = bus_upset || regs_upset;
 
-  `BAE_ASSERT(RefusedNotWritten, (write && !write_accept) |-> !item_write_o.valid, clk_i, rst_ni)
+  `BAE_ASSERT(a_refused_not_written, (write && !write_accept) |-> !item_write_o.valid, clk_i,
+              rst_ni)
 
 endmodule
