@@ -1661,6 +1661,100 @@ and 0.069 mW. The other units moved by at most 0.04 mW between the netlists of a
      - 3.50
      - 3.175
 
+Control state in groups
+-----------------------
+
+The receiver's and the sequencer's triplicated state is now held in groups by how often each part
+changes, and only the parts that change in most cycles keep plain copies.
+
+.. list-table:: Groups of the receiver and sequencer state
+   :header-rows: 1
+   :widths: 30 12 18 40
+
+   * - Register
+     - Bits
+     - Copies
+     - Content
+   * - ``u_link_receiver.u_control``
+     - 4
+     - plain
+     - Next-word count and the frame-end record's valid bit
+   * - ``u_link_receiver.u_frame``
+     - 9
+     - clocked on change
+     - The frame's bank and sync flag, the rest of the frame-end record, the stray flag
+   * - ``u_decision_sequencer.u_state``
+     - 4
+     - plain
+     - Valid bits of slots 0 to 2 and of the decision token
+   * - ``u_decision_sequencer.u_fields``
+     - 16
+     - clocked on change
+     - Bank and fault flags of slots 0 to 2 and of the decision token
+   * - ``u_decision_sequencer.u_far``
+     - 31
+     - clocked on change
+     - Slots 3 to 8, which only cut frames enter, and the latest bank
+
+Two encoding rules keep the gated groups still. The frame-end record's fields other than its valid
+bit take new values only when a frame ends, where they used to follow the next-word count in every
+cycle. An empty token slot keeps the fields of the last token that passed it, where it used to
+read 0. Every reader of a record, token or slot looks at its fields only with its valid bit set,
+so neither rule changes a decision. The second rule also keeps the stage banks, which the
+evaluator and score unit decode their multiplexers with, at the bank of the last frame instead of
+dropping to 0 between frames, so frames of bank 1 no longer switch those multiplexers between the
+banks around every frame. The lane-error flag moved onto the clock gate of word 0, which has the
+same enable.
+
+Measured with ``make synth-classifier-small`` and ``make power-classifier-small`` on the small
+build, the placement start went from 1.839 to 1.248 mW and the netlist as synthesized from 1.909 to
+1.349 mW. The model matched all 1,099 decisions (332 triggers). Per unit at the placement start:
+
+.. list-table:: Power per unit at the placement start, small build, before and after the groups (mW)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Before
+     - After
+     - Clock after
+   * - Tree evaluator
+     - 0.600
+     - 0.467
+     - 0.058
+   * - Tree store
+     - 0.301
+     - 0.301
+     - 0.246
+   * - Link receiver
+     - 0.337
+     - 0.234
+     - 0.132
+   * - Score unit
+     - 0.115
+     - 0.088
+     - 0.042
+   * - I2C target and registers
+     - 0.068
+     - 0.069
+     - 0.058
+   * - Decision sequencer
+     - 0.394
+     - 0.065
+     - 0.049
+   * - Reset synchronizer
+     - 0.025
+     - 0.025
+     - 0.025
+   * - Total
+     - 1.839
+     - 1.248
+     - 0.608
+
+The sequencer's copy flops are now clocked in few cycles, and its clock power fell from 0.361 to
+0.049 mW. The evaluator and score unit lost data power only through the held stage banks, because
+their logic did not change.
+
 Where the rest goes
 -------------------
 

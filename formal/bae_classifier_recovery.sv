@@ -115,10 +115,11 @@ module bae_classifier_recovery
 
     contents_equal = !reference_stage.node_load || (frame_data == reference_frame_data);
 
-    // Banks without a strobe and the bank and sync flag of an idle receiver
-    // mean nothing
+    // Banks without a strobe, the fields of an empty token and the bank and
+    // sync flag of an idle receiver mean nothing
     outputs_equal = strobes_kept && strobes_within(reference_stage, stage)
-                 && token == reference_token
+                 && token.valid == reference_token.valid
+                 && (!token.valid || token == reference_token)
                  && frame_end.valid == reference_frame_end.valid
                  && (!frame_end.valid || frame_end == reference_frame_end)
                  && receiving.active == reference_receiving.active
@@ -152,7 +153,10 @@ module bae_classifier_recovery
     if (!started_q) begin
       for (int c = 0; c < COPIES; c++) begin
         assume (u_reference_receiver.u_control.copy_q[c] == '0);
+        assume (u_reference_receiver.u_frame.copy_q[c] == '0);
         assume (u_reference_sequencer.u_state.copy_q[c] == '0);
+        assume (u_reference_sequencer.u_fields.copy_q[c] == '0);
+        assume (u_reference_sequencer.u_far.copy_q[c] == '0);
       end
     end
   end

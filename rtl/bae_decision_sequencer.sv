@@ -5,8 +5,14 @@
 // cycles after the frame's start of frame, however early the frame was cut.
 // Complete frames drive the load strobes of the datapath stages as their
 // tokens pass slots 2, 1 and 0. The sequencer also keeps the latest bank and
-// works out which banks are in use. The state is clocked on change, because
-// it holds for three cycles of every frame even in back-to-back traffic.
+// works out which banks are in use.
+//
+// An empty slot keeps the fields of the last token it held, so only valid
+// bits move in steady traffic. The state is held in three groups: the valid
+// bits of the slots that complete frames pass (plain copies, they change in
+// five cycles of eight), the fields of those slots, and the far slots with
+// the latest bank. The last two only change when a cut frame or a token with
+// other fields arrives, so they are clocked on change.
 module bae_decision_sequencer
   import bae_classifier_pkg::*;
 (
@@ -26,12 +32,24 @@ module bae_decision_sequencer
   localparam int unsigned SCORE_SLOT = RESULT_STAGE - SCORE_STAGE;
   localparam int unsigned RESULT_SLOT = 0;
 
+  // Slots 0 to NEAR_SLOTS - 1 are the ones a complete frame passes
+  localparam int unsigned NEAR_SLOTS = SUM_SLOT + 1;
+  localparam int unsigned FAR_SLOTS = TOKEN_SLOTS - NEAR_SLOTS;
+  localparam int unsigned FIELDS_W = $bits(bae_token_t) - 1;
+
   // slot[0] holds the token whose decision is due in the next cycle
   typedef struct packed {
     bae_token_t [TOKEN_SLOTS-1:0] slot;
     bae_token_t                   token;
     logic                         latest_bank;
   } state_t;
+
+  typedef logic [FIELDS_W-1:0] fields_t;
+
+  typedef struct packed {
+    bae_token_t [FAR_SLOTS-1:0] slot;
+    logic                       latest_bank;
+  } far_t;
 
   // A frame that ended at word k enters slot 9 - k, so that every frame
   // reaches the decision 12 cycles after its start. Word 0 cannot end a frame;
@@ -40,6 +58,15 @@ module bae_decision_sequencer
     int unsigned words;
     words = (last_word == '0) ? 1 : int'(last_word);
     return TOKEN_SLOTS - words;
+  endfunction
+
+  // Next content of a slot whose predecessor holds source
+  function automatic bae_token_t follow(input bae_token_t held, input bae_token_t source);
+    if (source.valid) begin
+      return source;
+    end
+    follow = held;
+    follow.valid = 1'b0;
   endfunction
 
   state_t                       state_d;
@@ -62,29 +89,84 @@ module bae_decision_sequencer
   always_comb begin
     state_d = state_q;
 
-    shifted = {bae_token_t'('0), state_q.slot[TOKEN_SLOTS-1:1]};
+    for (int s = 0; s < TOKEN_SLOTS - 1; s++) begin
+      shifted[s] = follow(state_q.slot[s], state_q.slot[s+1]);
+    end
+    shifted[TOKEN_SLOTS-1] = follow(state_q.slot[TOKEN_SLOTS-1], '0);
     state_d.slot = shifted;
     if (frame_end_i.valid) begin
       state_d.slot[entry_slot(frame_end_i.last_word)] = entering;
     end
 
-    state_d.token = state_q.slot[RESULT_SLOT];
+    state_d.token = follow(state_q.token, state_q.slot[RESULT_SLOT]);
 
     if (good_frame) begin
       state_d.latest_bank = frame_end_i.bank;
     end
   end
 
+  // State groups
+  logic    [NEAR_SLOTS:0] valid_d;
+  logic    [NEAR_SLOTS:0] valid_q;
+  fields_t [NEAR_SLOTS:0] fields_d;
+  fields_t [NEAR_SLOTS:0] fields_q;
+  far_t                   far_d;
+  far_t                   far_q;
+  logic                   valid_upset;
+  logic                   fields_upset;
+  logic                   far_upset;
+
+  always_comb begin
+    valid_d[NEAR_SLOTS]  = state_d.token.valid;
+    fields_d[NEAR_SLOTS] = state_d.token[FIELDS_W-1:0];
+    for (int s = 0; s < NEAR_SLOTS; s++) begin
+      valid_d[s]  = state_d.slot[s].valid;
+      fields_d[s] = state_d.slot[s][FIELDS_W-1:0];
+    end
+    far_d.slot        = state_d.slot[TOKEN_SLOTS-1:NEAR_SLOTS];
+    far_d.latest_bank = state_d.latest_bank;
+
+    state_q.token     = {valid_q[NEAR_SLOTS], fields_q[NEAR_SLOTS]};
+    for (int s = 0; s < NEAR_SLOTS; s++) begin
+      state_q.slot[s] = {valid_q[s], fields_q[s]};
+    end
+    state_q.slot[TOKEN_SLOTS-1:NEAR_SLOTS] = far_q.slot;
+    state_q.latest_bank = far_q.latest_bank;
+  end
+
   bae_tmr_reg #(
-      .WIDTH          ($bits(state_t)),
-      .CLOCK_ON_CHANGE(1'b1)
+      .WIDTH($bits(valid_d))
   ) u_state (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (state_d),
-      .q_o       (state_q),
-      .mismatch_o(upset_o)
+      .d_i       (valid_d),
+      .q_o       (valid_q),
+      .mismatch_o(valid_upset)
   );
+
+  bae_tmr_reg #(
+      .WIDTH          ($bits(fields_d)),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_fields (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (fields_d),
+      .q_o       (fields_q),
+      .mismatch_o(fields_upset)
+  );
+
+  bae_tmr_reg #(
+      .WIDTH          ($bits(far_t)),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_far (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (far_d),
+      .q_o       (far_q),
+      .mismatch_o(far_upset)
+  );
+
+  assign upset_o = valid_upset || fields_upset || far_upset;
 
   // Stage strobes, for frames of eight words only
   function automatic logic complete(input logic valid, input logic cut);
@@ -126,13 +208,13 @@ module bae_decision_sequencer
   assign latest_bank_o = state_q.latest_bank;
 
   // Assertions
-  `BAE_ASSERT(CompleteEntersSumSlot, stage_o.node_load |=> stage_o.sum_load, clk_i, rst_ni)
+  `BAE_ASSERT(a_complete_enters_sum_slot, stage_o.node_load |=> stage_o.sum_load, clk_i, rst_ni)
   `BAE_ASSERT(
-      StagesInOrder,
+      a_stages_in_order,
       stage_o.sum_load |=> stage_o.score_load ##1 stage_o.result_load ##1 token_o.valid && !token_o.cut,
       clk_i, rst_ni)
-  `BAE_ASSERT(EntryFree, frame_end_i.valid |-> !shifted[entry_slot(frame_end_i.last_word)].valid,
+  `BAE_ASSERT(a_entry_free, frame_end_i.valid |-> !shifted[entry_slot(frame_end_i.last_word)].valid,
               clk_i, rst_ni)
-  `BAE_ASSERT(LatestBankInUse, bank_in_use_o[state_q.latest_bank], clk_i, rst_ni)
+  `BAE_ASSERT(a_latest_bank_in_use, bank_in_use_o[state_q.latest_bank], clk_i, rst_ni)
 
 endmodule

@@ -6,6 +6,11 @@
 // frame ends we hand its end record to the sequencer. Each word loads its
 // slice of the frame into registers behind its own clock gate, and the CRC-8
 // runs over every word, so the residue of a good frame is 0 after word 7.
+//
+// The count and the end record's valid bit change in most cycles and have
+// plain copies. The rest of the control (the frame's bank and sync flag, the
+// end record's other fields, which hold between frame ends, and the stray
+// flag) is clocked on change.
 module bae_link_receiver
   import bae_classifier_pkg::*;
 (
@@ -35,6 +40,21 @@ module bae_link_receiver
     bae_frame_end_t          frame_end;
     logic                    stray;
   } control_t;
+
+  typedef struct packed {
+    logic [WORD_INDEX_W-1:0] next_word;
+    logic                    end_valid;
+  } count_t;
+
+  typedef struct packed {
+    logic                    bank;
+    logic                    sync_error;
+    logic                    end_cut;
+    logic [WORD_INDEX_W-1:0] end_last_word;
+    logic                    end_bank;
+    logic                    end_sync_error;
+    logic                    stray;
+  } frame_t;
 
   // Word bit that carries frame string bit
   function automatic int unsigned word_bit(input int unsigned string_bit);
@@ -69,24 +89,69 @@ module bae_link_receiver
       control_d.next_word = IDLE;
     end
 
-    control_d.frame_end.valid      = frame_cut || frame_complete;
-    control_d.frame_end.cut        = frame_cut;
-    control_d.frame_end.last_word  = control_q.next_word;
-    control_d.frame_end.bank       = control_q.bank;
-    control_d.frame_end.sync_error = control_q.sync_error;
+    control_d.frame_end.valid = frame_cut || frame_complete;
+    if (frame_cut || frame_complete) begin
+      control_d.frame_end.cut        = frame_cut;
+      control_d.frame_end.last_word  = control_q.next_word;
+      control_d.frame_end.bank       = control_q.bank;
+      control_d.frame_end.sync_error = control_q.sync_error;
+    end
 
-    control_d.stray                = !in_frame && link_valid_i && !link_sof_i;
+    control_d.stray = !in_frame && link_valid_i && !link_sof_i;
+  end
+
+  // Control groups
+  count_t count_d;
+  count_t count_q;
+  frame_t frame_d;
+  frame_t frame_q;
+  logic   count_upset;
+  logic   frame_upset;
+
+  always_comb begin
+    count_d.next_word              = control_d.next_word;
+    count_d.end_valid              = control_d.frame_end.valid;
+    frame_d.bank                   = control_d.bank;
+    frame_d.sync_error             = control_d.sync_error;
+    frame_d.end_cut                = control_d.frame_end.cut;
+    frame_d.end_last_word          = control_d.frame_end.last_word;
+    frame_d.end_bank               = control_d.frame_end.bank;
+    frame_d.end_sync_error         = control_d.frame_end.sync_error;
+    frame_d.stray                  = control_d.stray;
+
+    control_q.next_word            = count_q.next_word;
+    control_q.bank                 = frame_q.bank;
+    control_q.sync_error           = frame_q.sync_error;
+    control_q.frame_end.valid      = count_q.end_valid;
+    control_q.frame_end.cut        = frame_q.end_cut;
+    control_q.frame_end.last_word  = frame_q.end_last_word;
+    control_q.frame_end.bank       = frame_q.end_bank;
+    control_q.frame_end.sync_error = frame_q.end_sync_error;
+    control_q.stray                = frame_q.stray;
   end
 
   bae_tmr_reg #(
-      .WIDTH($bits(control_t))
+      .WIDTH($bits(count_t))
   ) u_control (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (control_d),
-      .q_o       (control_q),
-      .mismatch_o(upset_o)
+      .d_i       (count_d),
+      .q_o       (count_q),
+      .mismatch_o(count_upset)
   );
+
+  bae_tmr_reg #(
+      .WIDTH          ($bits(frame_t)),
+      .CLOCK_ON_CHANGE(1'b1)
+  ) u_frame (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (frame_d),
+      .q_o       (frame_q),
+      .mismatch_o(frame_upset)
+  );
+
+  assign upset_o = count_upset || frame_upset;
 
   // Word loads
   logic [WORDS-1:0] word_load;
@@ -102,6 +167,7 @@ module bae_link_receiver
   // Payload registers, counter and features in frame string order, each word
   // loading the part of the payload it carries
   logic [PAYLOAD_BITS-1:0] payload;
+  logic [       WORDS-1:0] word_clock;
 
   for (genvar k = 0; k < WORDS; k++) begin : g_word
     localparam int unsigned FIRST = (k * LINK_W > FRAME_COUNTER_BIT) ? k * LINK_W :
@@ -112,7 +178,6 @@ module bae_link_receiver
 
     logic [BITS-1:0] slice_d;
     logic [BITS-1:0] slice_q;
-    logic            word_clock;
 
     always_comb begin
       for (int i = 0; i < BITS; i++) begin
@@ -123,10 +188,10 @@ module bae_link_receiver
     bae_clock_gate u_gate (
         .clk_i   (clk_i),
         .enable_i(word_load[k]),
-        .gclk_o  (word_clock)
+        .gclk_o  (word_clock[k])
     );
 
-    always_ff @(posedge word_clock or negedge rst_ni) begin
+    always_ff @(posedge word_clock[k] or negedge rst_ni) begin
       if (!rst_ni) begin
         slice_q <= '0;
       end else begin
@@ -141,17 +206,10 @@ module bae_link_receiver
     end
   end
 
-  // Lane-error flag, from word 0
+  // Lane-error flag, from word 0 on its gate
   logic lane_error_q;
-  logic flag_clock;
 
-  bae_clock_gate u_flag_gate (
-      .clk_i   (clk_i),
-      .enable_i(start),
-      .gclk_o  (flag_clock)
-  );
-
-  always_ff @(posedge flag_clock or negedge rst_ni) begin
+  always_ff @(posedge word_clock[0] or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_error_q <= 1'b0;
     end else begin
@@ -206,13 +264,15 @@ module bae_link_receiver
   assign stray_o            = control_q.stray;
 
   // Assertions
-  `BAE_ASSERT(EndAfterFrame, frame_end_o.valid |-> $past(in_frame), clk_i, rst_ni)
-  `BAE_ASSERT(CompleteAtLastWord,
+  `BAE_ASSERT(a_end_after_frame, frame_end_o.valid |-> $past(in_frame), clk_i, rst_ni)
+  `BAE_ASSERT(a_complete_at_last_word,
               frame_end_o.valid && !frame_end_o.cut |-> frame_end_o.last_word == FINAL_WORD, clk_i,
               rst_ni)
-  `BAE_ASSERT(StrayOutsideFrame, stray_o |-> !$past(in_frame) && $past(link_valid_i), clk_i, rst_ni)
-  `BAE_ASSERT(WordCountSteps, in_frame && control_q.next_word != WORD_INDEX_W'(1) |-> $past
-                              (control_q.next_word) == control_q.next_word - 1'b1, clk_i, rst_ni)
-  `BAE_ASSERT(OneWordLoad, $onehot0(word_load), clk_i, rst_ni)
+  `BAE_ASSERT(a_stray_outside_frame, stray_o |-> !$past(in_frame) && $past(link_valid_i), clk_i,
+              rst_ni)
+  `BAE_ASSERT(a_word_count_steps, in_frame && control_q.next_word != WORD_INDEX_W'(1) |-> $past
+                                  (control_q.next_word) == control_q.next_word - 1'b1, clk_i,
+              rst_ni)
+  `BAE_ASSERT(a_one_word_load, $onehot0(word_load), clk_i, rst_ni)
 
 endmodule

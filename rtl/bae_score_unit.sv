@@ -163,16 +163,16 @@ module bae_score_unit
   end
 
   // Assertions
-  `BAE_ASSERT_INIT(GroupsCoverTrees, GROUPS * GROUP == TREES)
-  `BAE_ASSERT(ScoreFollowsSum, stage_i.sum_load |=> stage_i.score_load, clk_i, rst_ni)
-  `BAE_ASSERT(ResultFollowsScore, stage_i.score_load |=> stage_i.result_load, clk_i, rst_ni)
-  `BAE_ASSERT(ScoreBankOfSum, stage_i.sum_load |=> stage_i.score_bank == $past(stage_i.sum_bank),
-              clk_i, rst_ni)
-  `BAE_ASSERT(ResultBankOfScore, stage_i.score_load |=> stage_i.result_bank == $past
-                                 (stage_i.score_bank), clk_i, rst_ni)
-  `BAE_ASSERT(DecisionOfResult, stage_i.result_load |=> token_i.valid && token_i.bank == $past
-                                (stage_i.result_bank), clk_i, rst_ni)
-  `BAE_ASSERT(DecisionHasResult, token_i.valid && !error |-> $past(stage_i.result_load), clk_i,
+  `BAE_ASSERT_INIT(a_groups_cover_trees, GROUPS * GROUP == TREES)
+  `BAE_ASSERT(a_score_follows_sum, stage_i.sum_load |=> stage_i.score_load, clk_i, rst_ni)
+  `BAE_ASSERT(a_result_follows_score, stage_i.score_load |=> stage_i.result_load, clk_i, rst_ni)
+  `BAE_ASSERT(a_score_bank_of_sum, stage_i.sum_load |=> stage_i.score_bank == $past
+                                   (stage_i.sum_bank), clk_i, rst_ni)
+  `BAE_ASSERT(a_result_bank_of_score, stage_i.score_load |=> stage_i.result_bank == $past
+                                      (stage_i.score_bank), clk_i, rst_ni)
+  `BAE_ASSERT(a_decision_of_result, stage_i.result_load |=> token_i.valid && token_i.bank == $past
+                                    (stage_i.result_bank), clk_i, rst_ni)
+  `BAE_ASSERT(a_decision_has_result, token_i.valid && !error |-> $past(stage_i.result_load), clk_i,
               rst_ni)
 
 endmodule

@@ -75,11 +75,11 @@ module bae_tree_evaluator
   end
 
   // Assertions
-  `BAE_ASSERT(NodeLoadOncePerFrame,
+  `BAE_ASSERT(a_node_load_once_per_frame,
               stage_i.node_load |=> !stage_i.node_load [* bae_pkg::WORDS_PER_FRAME - 1], clk_i,
               rst_ni)
-  `BAE_ASSERT(SumFollowsNode, stage_i.node_load |=> stage_i.sum_load, clk_i, rst_ni)
-  `BAE_ASSERT(SumBankOfNode, stage_i.node_load |=> stage_i.sum_bank == $past(stage_i.node_bank),
-              clk_i, rst_ni)
+  `BAE_ASSERT(a_sum_follows_node, stage_i.node_load |=> stage_i.sum_load, clk_i, rst_ni)
+  `BAE_ASSERT(a_sum_bank_of_node,
+              stage_i.node_load |=> stage_i.sum_bank == $past(stage_i.node_bank), clk_i, rst_ni)
 
 endmodule

@@ -42,10 +42,16 @@ module bae_classifier_recovery_tb;
 
   task automatic restart();
     `BAE_SCRAMBLE(u_check.u_receiver.u_control)
+    `BAE_SCRAMBLE(u_check.u_receiver.u_frame)
     `BAE_SCRAMBLE(u_check.u_sequencer.u_state)
+    `BAE_SCRAMBLE(u_check.u_sequencer.u_fields)
+    `BAE_SCRAMBLE(u_check.u_sequencer.u_far)
     u_check.u_receiver.crc_q = 8'($urandom);
     `BAE_CLEAR(u_check.u_reference_receiver.u_control)
+    `BAE_CLEAR(u_check.u_reference_receiver.u_frame)
     `BAE_CLEAR(u_check.u_reference_sequencer.u_state)
+    `BAE_CLEAR(u_check.u_reference_sequencer.u_fields)
+    `BAE_CLEAR(u_check.u_reference_sequencer.u_far)
   endtask
 
   always @(posedge clk) begin

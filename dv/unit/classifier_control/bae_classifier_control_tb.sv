@@ -346,7 +346,7 @@ module bae_classifier_control_tb;
 
     if (cycle < unknown_until) return;
 
-    `BAE_TB_EXPECT(token, expected_token, "decision token")
+    `BAE_TB_EXPECT(token.valid ? token : '0, expected_token, "decision token")
     `BAE_TB_EXPECT(stage & stage_mask(stage), expected_stage, "stage strobes")
     `BAE_TB_EXPECT(stray, expected_stray, "stray word")
     if (latest_known) begin
@@ -402,11 +402,23 @@ module bae_classifier_control_tb;
     if (upsets_on && cycle % UPSET_SPACING == 0) begin
       int copy = below(3);
       int position = below(1 << 16);
-      if (below(2) == 0) begin
-        `BAE_TB_FLIP(u_receiver.u_control, copy, position)
-      end else begin
-        `BAE_TB_FLIP(u_sequencer.u_state, copy, position)
-      end
+      case (below(5))
+        0: begin
+          `BAE_TB_FLIP(u_receiver.u_control, copy, position)
+        end
+        1: begin
+          `BAE_TB_FLIP(u_receiver.u_frame, copy, position)
+        end
+        2: begin
+          `BAE_TB_FLIP(u_sequencer.u_state, copy, position)
+        end
+        3: begin
+          `BAE_TB_FLIP(u_sequencer.u_fields, copy, position)
+        end
+        default: begin
+          `BAE_TB_FLIP(u_sequencer.u_far, copy, position)
+        end
+      endcase
       flips++;
       #1;
       checks++;
@@ -443,13 +455,22 @@ module bae_classifier_control_tb;
 
   // Arbitrary voted state in both units; frames started before it are not judged
   task automatic scramble();
-    logic [$bits(u_receiver.u_control.q_o)-1:0] receiver_state;
-    logic [ $bits(u_sequencer.u_state.q_o)-1:0] sequencer_state;
+    logic [$bits(u_receiver.u_control.q_o)-1:0] receiver_count;
+    logic [  $bits(u_receiver.u_frame.q_o)-1:0] receiver_frame;
+    logic [ $bits(u_sequencer.u_state.q_o)-1:0] sequencer_valid;
+    logic [$bits(u_sequencer.u_fields.q_o)-1:0] sequencer_fields;
+    logic [   $bits(u_sequencer.u_far.q_o)-1:0] sequencer_far;
 
-    for (int i = 0; i < $bits(receiver_state); i++) receiver_state[i] = draw() % 2 == 1;
-    for (int i = 0; i < $bits(sequencer_state); i++) sequencer_state[i] = draw() % 2 == 1;
-    `BAE_TB_SET3(u_receiver.u_control, receiver_state)
-    `BAE_TB_SET3(u_sequencer.u_state, sequencer_state)
+    for (int i = 0; i < $bits(receiver_count); i++) receiver_count[i] = draw() % 2 == 1;
+    for (int i = 0; i < $bits(receiver_frame); i++) receiver_frame[i] = draw() % 2 == 1;
+    for (int i = 0; i < $bits(sequencer_valid); i++) sequencer_valid[i] = draw() % 2 == 1;
+    for (int i = 0; i < $bits(sequencer_fields); i++) sequencer_fields[i] = draw() % 2 == 1;
+    for (int i = 0; i < $bits(sequencer_far); i++) sequencer_far[i] = draw() % 2 == 1;
+    `BAE_TB_SET3(u_receiver.u_control, receiver_count)
+    `BAE_TB_SET3(u_receiver.u_frame, receiver_frame)
+    `BAE_TB_SET3(u_sequencer.u_state, sequencer_valid)
+    `BAE_TB_SET3(u_sequencer.u_fields, sequencer_fields)
+    `BAE_TB_SET3(u_sequencer.u_far, sequencer_far)
     unknown_until = cycle + UNKNOWN_CYCLES;
     latest_known  = 1'b0;
     for (int n = 0; n < frames.size(); n++) frames[n].start = -1000;

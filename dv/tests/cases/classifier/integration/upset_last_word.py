@@ -3,8 +3,8 @@
 SEED = 6317
 BUILDS = ("small",)
 
-SEQUENCER = "u_decision_sequencer.u_state"
-RECEIVER = "u_link_receiver.u_control"
+SEQUENCER = ("u_decision_sequencer.u_state", "u_decision_sequencer.u_fields", "u_decision_sequencer.u_far")
+RECEIVER = ("u_link_receiver.u_control", "u_link_receiver.u_frame")
 FIRST_FRAME = 40
 LAST_WORD = 7
 LATENCY = 5
@@ -28,9 +28,12 @@ def upsets(encoder, classifier, targets):
     the frame's words for the receiver, then UPSETS and FRAMES read."""
     requests = []
     frame = FIRST_FRAME
-    for name, offsets in ((SEQUENCER, range(LATENCY + 1)), (RECEIVER, range(-LAST_WORD, 1))):
+    registers = [(name, range(LATENCY + 1)) for name in SEQUENCER]
+    registers += [(name, range(-LAST_WORD, 1)) for name in RECEIVER]
+    for name, offsets in registers:
         if name not in targets:
             encoder.error(f"the upset target list has no register {name}")
+            continue
         for offset in offsets:
             for copy in range(COPIES):
                 for bit in range(targets[name]):

@@ -2,8 +2,8 @@
 
 SEED = 6223
 
-SEQUENCER = "u_decision_sequencer.u_state"
-RECEIVER = "u_link_receiver.u_control"
+SEQUENCER = ("u_decision_sequencer.u_state", "u_decision_sequencer.u_fields", "u_decision_sequencer.u_far")
+RECEIVER = ("u_link_receiver.u_control", "u_link_receiver.u_frame")
 COPIES = 3
 START_TO_DECISION = 12
 LAST_WORD = 7
@@ -31,11 +31,13 @@ def upsets(case, targets):
     faults."""
     shape = case.shape
     random = case.random
-    for name in (SEQUENCER, RECEIVER):
+    for name in SEQUENCER + RECEIVER:
         if name not in targets:
             case.error(f"the upset target list has no register {name}")
-    sequencer = [(copy, bit) for copy in range(COPIES) for bit in range(targets[SEQUENCER])]
-    receiver = [(copy, bit) for copy in range(COPIES) for bit in range(targets[RECEIVER])]
+    sequencer = [(name, copy, bit) for name in SEQUENCER for copy in range(COPIES)
+                 for bit in range(targets.get(name, 0))]
+    receiver = [(name, copy, bit) for name in RECEIVER for copy in range(COPIES)
+                for bit in range(targets.get(name, 0))]
     latents = case.shower_latents(len(sequencer))
 
     requests = []
@@ -56,11 +58,11 @@ def upsets(case, targets):
             cycle = case.send(cycle, words)
         cycle += int(random.choice([0, 0, 0, 1, 3]))
 
-        copy, bit = sequencer[index]
+        name, copy, bit = sequencer[index]
         requests.append((start + LAST_WORD + index % (START_TO_DECISION - LAST_WORD + 1),
-                         f"register {SEQUENCER} {copy} {bit}"))
-        copy, bit = receiver[index % len(receiver)]
-        requests.append((start + index % (LAST_WORD + 1), f"register {RECEIVER} {copy} {bit}"))
+                         f"register {name} {copy} {bit}"))
+        name, copy, bit = receiver[index % len(receiver)]
+        requests.append((start + index % (LAST_WORD + 1), f"register {name} {copy} {bit}"))
 
     # Flips in one cycle count once, and a receiver flip may share its cycle
     # with the sequencer flip of the frame before
