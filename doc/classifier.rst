@@ -166,13 +166,18 @@ decisions closer together. Two frames never share a decision cycle, because thei
    * - *W* + 1
      - Every word of the frame, the CRC residue and the frame-end record of the receiver
    * - *W* + 2
-     - Every node comparison of every tree
+     - The root decision of every tree, and the frame's features held in the evaluator
    * - *W* + 3
-     - The leaf of every tree, summed in groups of four (the first two adder levels)
+     - The second decision on every tree's path
    * - *W* + 4
-     - The score: bias plus the sum of the leaves, saturated to 16 bits
+     - The leaf of every tree, summed in groups of four (the first two adder levels)
    * - *W* + 5
-     - The threshold compare and the sequencer's decision token, at ``decision_o``
+     - The score (bias plus the sum of the leaves, saturated to 16 bits), the threshold compare
+       and the sequencer's decision token, at ``decision_o``
+
+Each tree compares only the three nodes on its path, one level per cycle. The root compares in
+*W* + 1, node 1 + *d0* in *W* + 2 and node 3 + 2 *d0* + *d1* in *W* + 3, where *d0* and *d1* are the
+decisions registered before. The Path compare document gives the schedule in detail.
 
 Trees and score
 ===============
@@ -553,7 +558,7 @@ voted next state. Tree items are held three times in scrub segments. Everything 
    * - Tree evaluator
      -
      -
-     - Node comparisons
+     - Path decisions, held features
    * - Score unit
      -
      -
@@ -630,8 +635,8 @@ reference by its package name rather than import, because some names exist in bo
        *S* + 1, ``stray_o`` in *X* + 1, ``upset_o``.
    * - ``bae_decision_sequencer``
      - Takes ``frame_end_i`` and the CRC result. Gives ``stage_o`` (``bae_stage_t``: a load strobe
-       and bank for the node stage in *W* + 1, the sum stage in *W* + 2, the score stage in *W* + 3
-       and the result stage in *W* + 4, for frames of eight words only), ``token_o``
+       and bank for each tree level, the root in *W* + 1, level 1 in *W* + 2 and level 2 in *W* +
+       3, and for the score stage in *W* + 4, for frames of eight words only), ``token_o``
        (``bae_token_t``, the decision token in *D*), ``latest_bank_o``, ``bank_in_use_o``,
        ``upset_o``.
    * - ``bae_tree_store``
@@ -639,12 +644,14 @@ reference by its package name rather than import, because some names exist in bo
        combinationally, ``bank_o`` (the voted contents of both banks as ``bae_tree_bank_t``) and
        ``upset_o``.
    * - ``bae_tree_evaluator``
-     - Takes ``stage_i``, the features and both banks. Registers every node comparison at the end of
-       *W* + 1 with the node stage's bank and gives ``leaf_o``, the leaf of every tree from the sum
-       stage's bank, combinationally in *W* + 2.
+     - Takes ``stage_i``, the features and both banks. Registers the root decision of every tree
+       and the features at the end of *W* + 1 and the second decision at the end of *W* + 2, each
+       level with its own stage's bank, and gives ``leaf_o``, the leaf of every tree from the level-2
+       stage's bank, combinationally in *W* + 3. ``leaf_o`` is valid only in that cycle.
    * - ``bae_score_unit``
-     - Takes ``stage_i``, ``leaf_i``, the frame counter and lane-error flag (captured at the node
-       stage), both banks, the trigger enable and ``token_i``. Gives ``decision_o``.
+     - Takes ``stage_i``, ``leaf_i``, the frame counter and lane-error flag (captured with the
+       root), both banks, the trigger enable and ``token_i``. Registers the group sums at the end
+       of *W* + 3 and the score and trigger at the end of *W* + 4, and gives ``decision_o``.
    * - ``bae_classifier_regs``
      - The I2C bus engine ``bae_i2c_bus`` and the register file. Takes the status, the events
        (``bae_classifier_events_t``) and the banks in use. Gives ``tree_write_o``, the read bank and

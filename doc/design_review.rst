@@ -13,8 +13,10 @@ of the held registers clocked on change, described in the Power document. The ro
 from the review of the dense schedule described in the Dense schedule document, made on that page
 and the specification before the change was built. The rows marked K come from the review of the
 trigger classifier's plan, by a reviewer who had the requirements and both plans and no part in
-them, before its RTL was written. A row whose covering test does not pass yet is also listed under
-known issues in the README.
+them, before its RTL was written. The rows marked P come from the review of the classifier's path
+compare, described in the Path compare document, made on that page and the specification before
+the change was built. A row whose covering test does not pass yet is also listed under known issues
+in the README.
 
 .. list-table::
    :header-rows: 1
@@ -283,3 +285,47 @@ known issues in the README.
      - An index item keeps its low 4 bits, readback returns what is stored, and indices 8 to 15
        select the value 0 in the small build.
      - Classifier cases ``index_past_features`` and ``i2c_bank_load``
+   * - P1
+     - The planned check that the held features equal the receiver's in *W* + 1 fires on correct
+       RTL, because ``feature_q`` loads at the end of *W* + 1 and still holds the previous frame's
+       features in that cycle.
+     - minor
+     - The check is made one cycle after the root strobe, against the receiver's features of the
+       cycle before (``a_features_held``).
+     - Classifier case ``held_features`` with assertions on, and every case of
+       ``make test-classifier``
+   * - P2
+     - The planned strobe checks fail after an arbitrary voted state, which the recovery rule
+       allows: a junk frame-end record and a completing count give root strobes in two
+       consecutive cycles, and a junk token in slot 3 gives a level-1 strobe with no root strobe
+       before it.
+     - minor
+     - The unit assertions are stated forward only (each strobe implies the next stage's), which
+       holds from any voted state. The spacing of root strobes is checked by the recovery proof for
+       frames with *S* >= 0 (``a_root_spaced``).
+     - Proofs ``classifier_recovery.small_prove`` and ``classifier_recovery.large_prove``, and
+       ``unit-classifier_control``, which now holds the evaluator and score unit through its
+       scrambled states
+   * - P3
+     - The specification still gave the old evaluator timing (every node registered in *W* + 1,
+       the leaf in *W* + 2) and had no place for the path and feature registers, so a unit test
+       written from it would fail on the change.
+     - minor
+     - The specification's Timing, Unit interfaces and Protection sections describe the path
+       compare, and the tests that read the stage record are listed as changed.
+     - ``unit-tree_evaluator`` (the leaf checked in the level-2 cycle only, every tree on all four
+       paths) and classifier case ``every_path``
+   * - P4
+     - Empty token slots read bank 0, so in frames of bank 1 the levels, the leaf and the adder
+       levels would switch banks up to three times per frame.
+     - minor
+     - An empty slot keeps the fields of the last token that passed it, so the level banks stay at
+       the last frame's bank between frames.
+     - ``make power-classifier-small`` and ``make power-classifier-large`` (Power document, section
+       Trigger classifier)
+   * - P5
+     - No case covered an index past the last feature at a node below the root, where the feature
+       multiplexer's select now changes with the path.
+     - minor
+     - A directed case with index 9 at the lower nodes and feature 1 not 0.
+     - Classifier case ``index_past_levels``

@@ -75,9 +75,16 @@ registered {*d0*, *d1*} (a 12-bit 4:1 multiplexer). The same two path bits selec
 and *d2* picks one of the pair, so the leaf is ready a 2:1 multiplexer after the level-2 compare.
 
 The path bits that drive these selects are registered, so the select of level 1 changes once per
-frame and that of level 2 twice, at the ends of *W* + 1 and *W* + 2. The bank fields follow the
-token slots, which read bank 0 while empty, so in frames of bank 1 the node multiplexers also
-switch banks around each frame, as the sum and score stages did before.
+frame and that of level 2 twice, at the ends of *W* + 1 and *W* + 2. The bank fields come from the
+token slots, and an empty slot keeps the fields of the last token that passed it (Power document,
+section Control state in groups). Between frames the level banks therefore stay at the bank of the
+last frame, and the node multiplexers switch banks only at a swap. If an empty slot read bank 0
+instead, every frame of bank 1 would switch levels 1 and 2, the leaf and the adder levels behind
+them from bank 0 to bank 1 and back, up to three times per frame.
+
+An index past the last feature selects 0 at every level, below the root as well as at it. In the
+small build a node below the root with index 9 therefore compares 0 with its threshold, not
+feature 1.
 
 Partial path and held features
 ------------------------------
@@ -124,7 +131,9 @@ register *k* takes word *k* of the next frame, which can start in *W* + 1, at th
 from *W* + 3, the cycle of level 2. And while the next frame arrives its words change the
 receiver's feature bits in most cycles. If level 2 read them, *d2* and with it the leaf and the
 group sums would toggle in those cycles. With ``feature_q``, the inputs of levels 1 and 2 change
-only at the ends of *W* + 1 and *W* + 2, and the leaf and group sums change once per frame. Level 0
+only at the ends of *W* + 1 and *W* + 2, so the leaf and the group sums change at most twice per
+frame. In *W* + 2 level 2 already sees the new *d0* with the previous frame's *d1*, and its result
+is ready in *W* + 3. Level 0
 must read the receiver, because the features are there only from *W* + 1.
 
 Score and trigger in one cycle
@@ -259,11 +268,44 @@ flip adds, removes or moves a decision.
 Verification
 ============
 
-Every case of ``make test-classifier`` and the classifier unit tests run on the change, with the
-model unchanged, because the results are bit-exact. The proofs ``classifier_latency`` and
-``classifier_recovery`` run on the new RTL, the recovery proof comparing the renamed strobes. New
-assertions check that each level strobe follows the one before by exactly one cycle with the same
-bank, that ``level_load[0]`` comes at most once in 8 cycles, and that the held features equal the
-receiver's in *W* + 1 of a complete frame. Classifier cases cover the large build's word-1 features
-with the next frame starting in *W* + 1, a bank swap between back-to-back frames, a cut frame
-during a complete frame's levels, and a threshold of -32768 with a saturated negative score.
+The results are bit-exact, so every case of ``make test-classifier`` runs on the change with the
+model unchanged. Two tests changed with the stage record. The receiver and sequencer unit test
+(``unit-classifier_control``) checks the renamed strobes in their cycles, and it now also holds
+the evaluator and the score unit, so that their assertions run through its scrambled states. The
+recovery proof (``classifier_recovery``) compares the renamed strobes.
+
+The evaluator's unit test (``unit-tree_evaluator``) drives the three level strobes of a frame in
+consecutive cycles with random banks and trees, changes the features and the banks of the other
+levels in every cycle after the root, and checks ``leaf_o`` in the cycle of the level-2 strobe
+against a tree walk. It checks that every tree takes each of the four paths to level 2, and in the
+small build that indices past the last feature occur below the root.
+
+Every assertion in the units holds from any voted state of the receiver and sequencer, because
+the recovery rule lets an arbitrary state give strobes that no frame would. Each level strobe is
+followed by the next level's strobe with the same bank, the score strobe follows the last level
+and is followed by a valid token, and the features held in ``feature_q`` equal the receiver's of
+the cycle before, one cycle after each root strobe. The spacing of at least eight cycles between
+root strobes does not hold from an arbitrary state. The recovery proof therefore checks it for the
+frames it covers, those with *S* >= 0, on the pair that starts from reset, and the other pair's
+strobes equal these from cycle 12 on. The score unit also checks in every score stage that the
+trigger compare on the total equals the compare of the saturated score.
+
+Classifier cases cover the rules of this page:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Content
+   * - ``held_features``
+     - Back-to-back frames whose latents all change from frame to frame, with every node testing
+       feature 0 or 1, which word 1 carries in the large build
+   * - ``every_path``
+     - Every tree reaches each of its eight leaves in both banks, in back-to-back frames that
+       switch banks every three frames
+   * - ``index_past_levels``
+     - Small build, indices 8 to 15 at the nodes below the root while feature 1 is not 0
+   * - ``threshold_saturated``
+     - Decision thresholds of -32768, -32767, 32766 and 32767 against scores saturated at both
+       ends

@@ -14,16 +14,16 @@ module bae_classifier_recovery
   localparam int unsigned COPIES = 3;
 
   // Pair from reset
-  bae_frame_end_t             reference_frame_end;
-  bae_frame_data_t            reference_frame_data;
-  bae_receiving_t             reference_receiving;
-  logic                       reference_stray;
-  logic                       reference_receiver_upset;
-  bae_stage_t                 reference_stage;
-  bae_token_t                 reference_token;
-  logic                       reference_latest_bank;
-  logic           [BANKS-1:0] reference_bank_in_use;
-  logic                       reference_sequencer_upset;
+  bae_frame_end_t              reference_frame_end;
+  bae_frame_data_t             reference_frame_data;
+  bae_receiving_t              reference_receiving;
+  logic                        reference_stray;
+  logic                        reference_receiver_upset;
+  bae_stage_t                  reference_stage;
+  bae_token_t                  reference_token;
+  logic                        reference_latest_bank;
+  logic            [BANKS-1:0] reference_bank_in_use;
+  logic                        reference_sequencer_upset;
 
   bae_link_receiver u_reference_receiver (
       .clk_i       (clk_i),
@@ -52,16 +52,16 @@ module bae_classifier_recovery
   );
 
   // Pair from an arbitrary state
-  bae_frame_end_t             frame_end;
-  bae_frame_data_t            frame_data;
-  bae_receiving_t             receiving;
-  logic                       stray;
-  logic                       receiver_upset;
-  bae_stage_t                 stage;
-  bae_token_t                 token;
-  logic                       latest_bank;
-  logic           [BANKS-1:0] bank_in_use;
-  logic                       sequencer_upset;
+  bae_frame_end_t              frame_end;
+  bae_frame_data_t             frame_data;
+  bae_receiving_t              receiving;
+  logic                        stray;
+  logic                        receiver_upset;
+  bae_stage_t                  stage;
+  bae_token_t                  token;
+  logic                        latest_bank;
+  logic            [BANKS-1:0] bank_in_use;
+  logic                        sequencer_upset;
 
   bae_link_receiver u_receiver (
       .clk_i       (clk_i),
@@ -92,10 +92,12 @@ module bae_classifier_recovery
   // Strobes of b are strobes of a, with the same banks
   function automatic logic strobes_within(input bae_stage_t a, input bae_stage_t b);
     strobes_within = 1'b1;
-    if (b.node_load) strobes_within &= a.node_load && a.node_bank == b.node_bank;
-    if (b.sum_load) strobes_within &= a.sum_load && a.sum_bank == b.sum_bank;
+    for (int level = 0; level < DEPTH; level++) begin
+      if (b.level_load[level]) begin
+        strobes_within &= a.level_load[level] && a.level_bank[level] == b.level_bank[level];
+      end
+    end
     if (b.score_load) strobes_within &= a.score_load && a.score_bank == b.score_bank;
-    if (b.result_load) strobes_within &= a.result_load && a.result_bank == b.result_bank;
   endfunction
 
   // Comparisons. Every strobe and token of a frame that started in cycle 0 or
@@ -113,18 +115,16 @@ module bae_classifier_recovery
 
     token_kept = !reference_token.valid || token == reference_token;
 
-    contents_equal = !reference_stage.node_load || (frame_data == reference_frame_data);
+    contents_equal = !reference_stage.level_load[0] || (frame_data == reference_frame_data);
 
     // Banks without a strobe, the fields of an empty token and the bank and
     // sync flag of an idle receiver mean nothing
-    outputs_equal = strobes_kept && strobes_within(reference_stage, stage)
-                 && token.valid == reference_token.valid
-                 && (!token.valid || token == reference_token)
-                 && frame_end.valid == reference_frame_end.valid
-                 && (!frame_end.valid || frame_end == reference_frame_end)
-                 && receiving.active == reference_receiving.active
-                 && (!receiving.active || receiving.bank == reference_receiving.bank)
-                 && stray == reference_stray && !receiver_upset && !sequencer_upset;
+    outputs_equal = strobes_kept && strobes_within(reference_stage, stage) && token.valid ==
+        reference_token.valid && (!token.valid || token == reference_token) && frame_end.valid ==
+        reference_frame_end.valid && (!frame_end.valid || frame_end == reference_frame_end) &&
+        receiving.active == reference_receiving.active &&
+        (!receiving.active || receiving.bank == reference_receiving.bank) &&
+        stray == reference_stray && !receiver_upset && !sequencer_upset;
   end
 
   // Cycle count, where cycle 0 holds the arbitrary state
@@ -133,6 +133,30 @@ module bae_classifier_recovery
   logic [AGE_W-1:0] age;
 
   assign age = restart ? '0 : age_q;
+
+  // The root strobes of frames that started in cycle 0 or later, which are
+  // the reference pair's, come at least a frame apart, so the evaluator's
+  // path registers hold until the frame's last level has read them. Strobes
+  // of the arbitrary pair match them from its recovery on.
+  localparam int unsigned ROOT_SPACING = bae_pkg::WORDS_PER_FRAME;
+  localparam int unsigned SPACING_W = $clog2(ROOT_SPACING + 1);
+
+  logic [SPACING_W-1:0] root_gap_q;
+  logic [SPACING_W-1:0] root_gap;
+  logic                 root_spaced;
+
+  assign root_gap    = restart ? SPACING_W'(ROOT_SPACING) : root_gap_q;
+  assign root_spaced = !reference_stage.level_load[0] || root_gap == SPACING_W'(ROOT_SPACING);
+
+  always_ff @(posedge clk_i) begin
+    if (reference_stage.level_load[0]) begin
+      root_gap_q <= SPACING_W'(1);
+    end else if (root_gap != SPACING_W'(ROOT_SPACING)) begin
+      root_gap_q <= root_gap + 1'b1;
+    end else begin
+      root_gap_q <= root_gap;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     age_q <= (age == AGE_W'(RECOVERY_CYCLES)) ? age : age + 1'b1;
@@ -165,6 +189,7 @@ module bae_classifier_recovery
     a_strobes_kept : assert (strobes_kept);
     a_token_kept : assert (token_kept);
     a_contents_equal : assert (contents_equal);
+    a_root_spaced : assert (root_spaced);
     if (age == AGE_W'(RECOVERY_CYCLES)) begin
       a_recovered : assert (outputs_equal);
     end
@@ -172,15 +197,20 @@ module bae_classifier_recovery
 
   // The bound is tight: a decision of the arbitrary state in cycle 11
   always_comb begin
-    c_late_old_decision : cover (age == AGE_W'(RECOVERY_CYCLES - 1) && token.valid
-                                  && !reference_token.valid);
+    c_late_old_decision :
+    cover (age == AGE_W'(RECOVERY_CYCLES - 1) && token.valid && !reference_token.valid);
   end
 `else
   // The testbench scrambles the arbitrary pair and resets the other in a
   // restart cycle
-  a_strobes_kept : assert property (@(posedge clk_i) strobes_kept);
-  a_token_kept : assert property (@(posedge clk_i) token_kept);
-  a_contents_equal : assert property (@(posedge clk_i) contents_equal);
+  a_strobes_kept :
+  assert property (@(posedge clk_i) strobes_kept);
+  a_token_kept :
+  assert property (@(posedge clk_i) token_kept);
+  a_contents_equal :
+  assert property (@(posedge clk_i) contents_equal);
+  a_root_spaced :
+  assert property (@(posedge clk_i) root_spaced);
   a_recovered :
   assert property (@(posedge clk_i) age == AGE_W'(RECOVERY_CYCLES) |-> outputs_equal);
 `endif

@@ -39,10 +39,10 @@ package bae_classifier_pkg;
   localparam int unsigned LAST_WORD = bae_pkg::WORDS_PER_FRAME - 1;
   localparam int unsigned DECISION_LATENCY = 5;
   localparam int unsigned START_TO_DECISION = LAST_WORD + DECISION_LATENCY;
-  localparam int unsigned NODE_STAGE = 1;
-  localparam int unsigned SUM_STAGE = 2;
-  localparam int unsigned SCORE_STAGE = 3;
-  localparam int unsigned RESULT_STAGE = 4;
+  // Level l of every tree compares in W + ROOT_STAGE + l, and the score and
+  // trigger are computed in W + SCORE_STAGE
+  localparam int unsigned ROOT_STAGE = 1;
+  localparam int unsigned SCORE_STAGE = ROOT_STAGE + DEPTH;
   localparam int unsigned TOKEN_SLOTS = START_TO_DECISION - 3;
   localparam int unsigned WORD_INDEX_W = bae_pkg::PHASE_W;
 
@@ -141,16 +141,13 @@ package bae_classifier_pkg;
     logic cut;
   } bae_token_t;
 
-  // Load strobes and bank of each datapath stage, for complete frames only
+  // Load strobes and bank of each datapath stage, for complete frames only:
+  // one per tree level, root first, then the score stage
   typedef struct packed {
-    logic node_load;
-    logic node_bank;
-    logic sum_load;
-    logic sum_bank;
-    logic score_load;
-    logic score_bank;
-    logic result_load;
-    logic result_bank;
+    logic [DEPTH-1:0] level_load;
+    logic [DEPTH-1:0] level_bank;
+    logic             score_load;
+    logic             score_bank;
   } bae_stage_t;
 
   // Register file

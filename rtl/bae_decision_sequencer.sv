@@ -3,8 +3,8 @@
 // Decision sequencer. Every frame that ends gets a token in a triplicated
 // delay line of slots, placed so that it reaches the decision register 12
 // cycles after the frame's start of frame, however early the frame was cut.
-// Complete frames drive the load strobes of the datapath stages as their
-// tokens pass slots 2, 1 and 0. The sequencer also keeps the latest bank and
+// Complete frames drive the load strobes of the tree levels below the root
+// and of the score stage as their tokens pass slots 2, 1 and 0. The sequencer also keeps the latest bank and
 // works out which banks are in use.
 //
 // An empty slot keeps the fields of the last token it held, so only valid
@@ -28,12 +28,13 @@ module bae_decision_sequencer
     output logic                       upset_o
 );
 
-  localparam int unsigned SUM_SLOT = RESULT_STAGE - SUM_STAGE;
-  localparam int unsigned SCORE_SLOT = RESULT_STAGE - SCORE_STAGE;
-  localparam int unsigned RESULT_SLOT = 0;
+  // A complete frame's token is in slot SCORE_STAGE - ROOT_STAGE - l when
+  // level l >= 1 compares, and in slot 0 in the score stage
+  localparam int unsigned SCORE_SLOT = 0;
+  localparam int unsigned FIRST_LEVEL_SLOT = SCORE_STAGE - ROOT_STAGE - 1;
 
   // Slots 0 to NEAR_SLOTS - 1 are the ones a complete frame passes
-  localparam int unsigned NEAR_SLOTS = SUM_SLOT + 1;
+  localparam int unsigned NEAR_SLOTS = FIRST_LEVEL_SLOT + 1;
   localparam int unsigned FAR_SLOTS = TOKEN_SLOTS - NEAR_SLOTS;
   localparam int unsigned FIELDS_W = $bits(bae_token_t) - 1;
 
@@ -98,7 +99,7 @@ module bae_decision_sequencer
       state_d.slot[entry_slot(frame_end_i.last_word)] = entering;
     end
 
-    state_d.token = follow(state_q.token, state_q.slot[RESULT_SLOT]);
+    state_d.token = follow(state_q.token, state_q.slot[SCORE_SLOT]);
 
     if (good_frame) begin
       state_d.latest_bank = frame_end_i.bank;
@@ -174,15 +175,16 @@ module bae_decision_sequencer
   endfunction
 
   always_comb begin
-    stage_o             = '0;
-    stage_o.node_load   = frame_end_i.valid && !frame_end_i.cut;
-    stage_o.node_bank   = frame_end_i.bank;
-    stage_o.sum_load    = complete(state_q.slot[SUM_SLOT].valid, state_q.slot[SUM_SLOT].cut);
-    stage_o.sum_bank    = state_q.slot[SUM_SLOT].bank;
-    stage_o.score_load  = complete(state_q.slot[SCORE_SLOT].valid, state_q.slot[SCORE_SLOT].cut);
-    stage_o.score_bank  = state_q.slot[SCORE_SLOT].bank;
-    stage_o.result_load = complete(state_q.slot[RESULT_SLOT].valid, state_q.slot[RESULT_SLOT].cut);
-    stage_o.result_bank = state_q.slot[RESULT_SLOT].bank;
+    stage_o               = '0;
+    stage_o.level_load[0] = frame_end_i.valid && !frame_end_i.cut;
+    stage_o.level_bank[0] = frame_end_i.bank;
+    for (int level = 1; level < DEPTH; level++) begin
+      stage_o.level_load[level] = complete(state_q.slot[FIRST_LEVEL_SLOT+1-level].valid,
+                                           state_q.slot[FIRST_LEVEL_SLOT+1-level].cut);
+      stage_o.level_bank[level] = state_q.slot[FIRST_LEVEL_SLOT+1-level].bank;
+    end
+    stage_o.score_load = complete(state_q.slot[SCORE_SLOT].valid, state_q.slot[SCORE_SLOT].cut);
+    stage_o.score_bank = state_q.slot[SCORE_SLOT].bank;
   end
 
   // A bank is in use from the cycle after its frame's start of frame to the
@@ -208,11 +210,14 @@ module bae_decision_sequencer
   assign latest_bank_o = state_q.latest_bank;
 
   // Assertions
-  `BAE_ASSERT(a_complete_enters_sum_slot, stage_o.node_load |=> stage_o.sum_load, clk_i, rst_ni)
-  `BAE_ASSERT(
-      a_stages_in_order,
-      stage_o.sum_load |=> stage_o.score_load ##1 stage_o.result_load ##1 token_o.valid && !token_o.cut,
-      clk_i, rst_ni)
+  `BAE_ASSERT_INIT(a_levels_fill_latency, SCORE_STAGE + 1 == DECISION_LATENCY)
+  for (genvar level = 1; level < DEPTH; level++) begin : g_level_check
+    `BAE_ASSERT(a_level_in_order, stage_o.level_load[level-1] |=> stage_o.level_load[level], clk_i,
+                rst_ni)
+  end
+  `BAE_ASSERT(a_score_after_levels,
+              stage_o.level_load[DEPTH-1] |=> stage_o.score_load ##1 token_o.valid && !token_o.cut,
+              clk_i, rst_ni)
   `BAE_ASSERT(a_entry_free, frame_end_i.valid |-> !shifted[entry_slot(frame_end_i.last_word)].valid,
               clk_i, rst_ni)
   `BAE_ASSERT(a_latest_bank_in_use, bank_in_use_o[state_q.latest_bank], clk_i, rst_ni)

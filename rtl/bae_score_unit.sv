@@ -1,10 +1,12 @@
-// Adds one leaf per tree and the bias in two stages, saturates the score to
-// 16 bits and compares it with the decision threshold. Each stage register
-// loads once per frame behind its own clock gate and holds until the next
-// complete frame, at least eight cycles later, so the score, counter and
-// lane-error flag stay put until the decision leaves. The decision's valid,
-// error and bank come from the sequencer's token, and the datapath fields are
-// forced to 0 unless the token is valid and without error.
+// Adds one leaf per tree and the bias, saturates the score to 16 bits and
+// compares it with the decision threshold. The first two adder levels run in
+// the last level stage of the tree evaluator, the rest with the threshold
+// compare in the score stage. Each stage register loads once per frame behind
+// its own clock gate and holds until the next complete frame, at least eight
+// cycles later, so the score, counter and lane-error flag stay put until the
+// decision leaves. The decision's valid, error and bank come from the
+// sequencer's token, and the datapath fields are forced to 0 unless the token
+// is valid and without error.
 `include "bae_assert.svh"
 
 module bae_score_unit
@@ -12,7 +14,7 @@ module bae_score_unit
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // The node and sum banks are not read
+    // Only the root, last level and score fields are read
     // verilator lint_off UNUSEDSIGNAL
     input  bae_stage_t                     stage_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -30,6 +32,7 @@ module bae_score_unit
   localparam int unsigned GROUP_SUM_W = LEAF_W + $clog2(GROUP);
   localparam int unsigned LEAF_SUM_W = LEAF_W + $clog2(TREES);
   localparam int unsigned TOTAL_W = (LEAF_SUM_W > SCORE_W ? LEAF_SUM_W : SCORE_W) + 1;
+  localparam int unsigned LAST_LEVEL = DEPTH - 1;
 
   typedef logic signed [GROUP_SUM_W-1:0] group_sum_t;
   typedef logic signed [LEAF_SUM_W-1:0] leaf_sum_t;
@@ -41,23 +44,23 @@ module bae_score_unit
   logic                       frame_clock;
   logic                       sum_clock;
   logic                       score_clock;
-  logic                       result_clock;
   logic       [COUNTER_W-1:0] counter_q;
   logic                       lane_error_q;
   group_sum_t [   GROUPS-1:0] group_sum;
   group_sum_t [   GROUPS-1:0] group_sum_q;
   leaf_sum_t                  leaf_sum;
   total_t                     total;
+  bae_score_t                 threshold;
   bae_score_t                 score;
   bae_score_t                 score_q;
   logic                       trigger;
   logic                       trigger_q;
   logic                       error;
 
-  // Frame fields, captured with the node stage
+  // Frame fields, captured with the root
   bae_clock_gate u_frame_gate (
       .clk_i   (clk_i),
-      .enable_i(stage_i.node_load),
+      .enable_i(stage_i.level_load[0]),
       .gclk_o  (frame_clock)
   );
 
@@ -71,7 +74,7 @@ module bae_score_unit
     end
   end
 
-  // Sum stage: the first two adder levels
+  // Sum stage, with the last level: the first two adder levels
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_sum[g] = '0;
@@ -83,7 +86,7 @@ module bae_score_unit
 
   bae_clock_gate u_sum_gate (
       .clk_i   (clk_i),
-      .enable_i(stage_i.sum_load),
+      .enable_i(stage_i.level_load[LAST_LEVEL]),
       .gclk_o  (sum_clock)
   );
 
@@ -95,7 +98,8 @@ module bae_score_unit
     end
   end
 
-  // Score stage: the remaining levels, the bias and saturation
+  // Score stage: the remaining levels, the bias, saturation and the
+  // threshold compare
   always_comb begin
     leaf_sum = '0;
     for (int g = 0; g < GROUPS; g++) begin
@@ -113,6 +117,13 @@ module bae_score_unit
     end
   end
 
+  // The compare takes the total before saturation, to keep it off the end of
+  // the saturation. The two agree for every threshold but -32768, which
+  // every score meets.
+  assign threshold = bank_i[stage_i.score_bank].threshold;
+  assign trigger = trigger_enable_i &&
+      (threshold == bae_score_t'(SCORE_MIN) || total >= total_t'(threshold));
+
   bae_clock_gate u_score_gate (
       .clk_i   (clk_i),
       .enable_i(stage_i.score_load),
@@ -121,25 +132,10 @@ module bae_score_unit
 
   always_ff @(posedge score_clock or negedge rst_ni) begin
     if (!rst_ni) begin
-      score_q <= '0;
-    end else begin
-      score_q <= score;
-    end
-  end
-
-  // Result stage: threshold compare
-  assign trigger = trigger_enable_i && (score_q >= bank_i[stage_i.result_bank].threshold);
-
-  bae_clock_gate u_result_gate (
-      .clk_i   (clk_i),
-      .enable_i(stage_i.result_load),
-      .gclk_o  (result_clock)
-  );
-
-  always_ff @(posedge result_clock or negedge rst_ni) begin
-    if (!rst_ni) begin
+      score_q   <= '0;
       trigger_q <= 1'b0;
     end else begin
+      score_q   <= score;
       trigger_q <= trigger;
     end
   end
@@ -164,15 +160,15 @@ module bae_score_unit
 
   // Assertions
   `BAE_ASSERT_INIT(a_groups_cover_trees, GROUPS * GROUP == TREES)
-  `BAE_ASSERT(a_score_follows_sum, stage_i.sum_load |=> stage_i.score_load, clk_i, rst_ni)
-  `BAE_ASSERT(a_result_follows_score, stage_i.score_load |=> stage_i.result_load, clk_i, rst_ni)
-  `BAE_ASSERT(a_score_bank_of_sum, stage_i.sum_load |=> stage_i.score_bank == $past
-                                   (stage_i.sum_bank), clk_i, rst_ni)
-  `BAE_ASSERT(a_result_bank_of_score, stage_i.score_load |=> stage_i.result_bank == $past
-                                      (stage_i.score_bank), clk_i, rst_ni)
-  `BAE_ASSERT(a_decision_of_result, stage_i.result_load |=> token_i.valid && token_i.bank == $past
-                                    (stage_i.result_bank), clk_i, rst_ni)
-  `BAE_ASSERT(a_decision_has_result, token_i.valid && !error |-> $past(stage_i.result_load), clk_i,
+  `BAE_ASSERT(a_score_follows_sum,
+              stage_i.level_load[LAST_LEVEL] |=> stage_i.score_load && stage_i.score_bank == $past
+              (stage_i.level_bank[LAST_LEVEL]), clk_i, rst_ni)
+  `BAE_ASSERT(a_decision_of_score, stage_i.score_load |=> token_i.valid && token_i.bank == $past
+                                   (stage_i.score_bank), clk_i, rst_ni)
+  `BAE_ASSERT(a_decision_has_score, token_i.valid && !error |-> $past(stage_i.score_load), clk_i,
+              rst_ni)
+  `BAE_ASSERT(a_trigger_of_saturated_score,
+              stage_i.score_load && trigger_enable_i |-> trigger == (score >= threshold), clk_i,
               rst_ni)
 
 endmodule

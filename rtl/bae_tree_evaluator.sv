@@ -1,8 +1,10 @@
-// Every node of every tree compares its feature with its threshold in the
-// node stage, and the decisions are registered once per frame behind one
-// clock gate. The feature multiplexer of a node is selected by the stored
-// index of the frame's bank, which only changes with the bank. In the sum
-// stage the three decisions on each tree's path pick its leaf.
+// Each tree compares the three nodes on its path, one level per cycle. The
+// root compares in the first level stage on the features in the receiver,
+// which are also copied into feature_q there, and every later level selects
+// its node with the path bits registered so far and compares on feature_q.
+// The decision of the last level picks the leaf combinationally, for the
+// score unit's sum stage in the same cycle. Each level's registers load once
+// per frame behind the gate of its strobe.
 `include "bae_assert.svh"
 
 module bae_tree_evaluator
@@ -10,7 +12,7 @@ module bae_tree_evaluator
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // Only the node and sum stage fields are read
+    // The score stage fields are not read
     // verilator lint_off UNUSEDSIGNAL
     input  bae_stage_t                    stage_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -20,66 +22,107 @@ module bae_tree_evaluator
 );
 
   localparam int unsigned INDEXED = 2 ** INDEX_W;
+  localparam int unsigned PATH_W = DEPTH - 1;
+  localparam int unsigned LAST_LEVEL = DEPTH - 1;
 
-  bae_feature_t [INDEXED-1:0]            indexed;
-  logic         [  TREES-1:0][NODES-1:0] decision;
-  logic         [  TREES-1:0][NODES-1:0] decision_q;
-  logic                                  node_clock;
+  typedef logic [PATH_W-1:0] path_t;
 
   // Features by index, zero past the last feature
-  always_comb begin
-    indexed = '0;
+  function automatic bae_feature_t indexed(input bae_feature_t [FEATURES-1:0] feature,
+                                           input bae_feature_index_t index);
+    bae_feature_t [INDEXED-1:0] by_index;
+    by_index = '0;
     for (int f = 0; f < FEATURES; f++) begin
-      indexed[f] = feature_i[f];
+      by_index[f] = feature[f];
     end
-  end
+    return by_index[index];
+  endfunction
 
-  // Node comparisons
+  // Node n goes right when its feature is greater than its threshold
+  function automatic logic goes_right(input bae_feature_t [FEATURES-1:0] feature,
+                                      input bae_node_t node);
+    return indexed(feature, node.index) > node.threshold;
+  endfunction
+
+  bae_feature_t [FEATURES-1:0]            feature_q;
+  path_t        [   TREES-1:0]            path_q;
+  logic         [   TREES-1:0][DEPTH-1:0] decision;
+  logic         [  PATH_W-1:0]            level_clock;
+
+  // Level compares. Level l of a tree compares node 2^l - 1 + p, where p is
+  // the value of the l path bits above it, root first.
   always_comb begin
     for (int t = 0; t < TREES; t++) begin
-      for (int n = 0; n < NODES; n++) begin
-        bae_node_t node;
-        node = bank_i[stage_i.node_bank].tree[t].node[n];
-        decision[t][n] = indexed[node.index] > node.threshold;
+      decision[t][0] = goes_right(feature_i, bank_i[stage_i.level_bank[0]].tree[t].node[0]);
+      for (int level = 1; level < DEPTH; level++) begin
+        int unsigned node;
+        node = 0;
+        for (int above = 0; above < level; above++) begin
+          node = 2 * node + 1 + int'(path_q[t][above]);
+        end
+        decision[t][level] =
+            goes_right(feature_q, bank_i[stage_i.level_bank[level]].tree[t].node[node]);
       end
     end
   end
 
-  bae_clock_gate u_node_gate (
-      .clk_i   (clk_i),
-      .enable_i(stage_i.node_load),
-      .gclk_o  (node_clock)
-  );
+  // Path registers, one gate per level, with the held features on the root's
+  for (genvar level = 0; level < PATH_W; level++) begin : g_level
+    logic [TREES-1:0] bit_q;
 
-  always_ff @(posedge node_clock or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decision_q <= '0;
-    end else begin
-      decision_q <= decision;
+    bae_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .enable_i(stage_i.level_load[level]),
+        .gclk_o  (level_clock[level])
+    );
+
+    always_ff @(posedge level_clock[level] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bit_q <= '0;
+      end else begin
+        for (int t = 0; t < TREES; t++) begin
+          bit_q[t] <= decision[t][level];
+        end
+      end
+    end
+
+    for (genvar t = 0; t < TREES; t++) begin : g_tree
+      assign path_q[t][level] = bit_q[t];
     end
   end
 
-  // Path and leaf select
+  always_ff @(posedge level_clock[0] or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feature_q <= '0;
+    end else begin
+      feature_q <= feature_i;
+    end
+  end
+
+  // Leaf select, the root's decision in the top bit
   always_comb begin
     for (int t = 0; t < TREES; t++) begin
       bae_leaf_index_t leaf_index;
-      int unsigned     node;
-
-      node = 0;
-      for (int level = 0; level < DEPTH; level++) begin
-        leaf_index[DEPTH-1-level] = decision_q[t][node];
-        node = 2 * node + 1 + int'(decision_q[t][node]);
+      for (int level = 0; level < PATH_W; level++) begin
+        leaf_index[DEPTH-1-level] = path_q[t][level];
       end
-      leaf_o[t] = bank_i[stage_i.sum_bank].tree[t].leaf[leaf_index];
+      leaf_index[0] = decision[t][LAST_LEVEL];
+      leaf_o[t] = bank_i[stage_i.level_bank[LAST_LEVEL]].tree[t].leaf[leaf_index];
     end
   end
 
-  // Assertions
-  `BAE_ASSERT(a_node_load_once_per_frame,
-              stage_i.node_load |=> !stage_i.node_load [* bae_pkg::WORDS_PER_FRAME - 1], clk_i,
+  // Assertions. Each holds from any voted state of the sequencer, and the
+  // root's strobe spacing, which does not, is checked by the recovery proof
+  // for the frames it covers.
+  `BAE_ASSERT(a_features_held, stage_i.level_load[0] |=> feature_q == $past(feature_i), clk_i,
               rst_ni)
-  `BAE_ASSERT(a_sum_follows_node, stage_i.node_load |=> stage_i.sum_load, clk_i, rst_ni)
-  `BAE_ASSERT(a_sum_bank_of_node,
-              stage_i.node_load |=> stage_i.sum_bank == $past(stage_i.node_bank), clk_i, rst_ni)
+  for (genvar level = 1; level < DEPTH; level++) begin : g_level_check
+    `BAE_ASSERT(a_level_follows,
+                stage_i.level_load[level-1] |=> stage_i.level_load[level] &&
+                stage_i.level_bank[level] == $past(
+                    stage_i.level_bank[level-1]
+                ),
+                clk_i, rst_ni)
+  end
 
 endmodule

@@ -75,6 +75,38 @@ module bae_classifier_control_tb;
       .upset_o      (sequencer_upset)
   );
 
+  // The datapath units, for their assertions on the strobes, also after a
+  // scrambled state. Their outputs are judged by the classifier cases.
+  bae_tree_bank_t [BANKS-1:0] bank;
+  bae_leaf_t      [TREES-1:0] leaf;
+  bae_decision_t              decision;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) bank[b] = '0;
+  end
+
+  bae_tree_evaluator u_evaluator (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .stage_i  (stage),
+      .feature_i(frame_data.feature),
+      .bank_i   (bank),
+      .leaf_o   (leaf)
+  );
+
+  bae_score_unit u_score_unit (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .stage_i         (stage),
+      .leaf_i          (leaf),
+      .counter_i       (frame_data.counter),
+      .lane_error_i    (frame_data.lane_error),
+      .bank_i          (bank),
+      .trigger_enable_i(1'b1),
+      .token_i         (token),
+      .decision_o      (decision)
+  );
+
   // One frame as sent and as the model judges it
   typedef struct {
     int              start;
@@ -288,10 +320,8 @@ module bae_classifier_control_tb;
   // A stage bank is compared only with its load strobe
   function automatic bae_stage_t stage_mask(bae_stage_t stage);
     bae_stage_t mask = '1;
-    mask.node_bank   = stage.node_load;
-    mask.sum_bank    = stage.sum_load;
-    mask.score_bank  = stage.score_load;
-    mask.result_bank = stage.result_load;
+    mask.level_bank = stage.level_load;
+    mask.score_bank = stage.score_load;
     return mask;
   endfunction
 
@@ -315,23 +345,19 @@ module bae_classifier_control_tb;
         expected_token.cut = frame.cut;
       end
       if (complete(frame)) begin
-        if (age == LAST_WORD + 1) begin
-          expected_stage.node_load = 1'b1;
-          expected_stage.node_bank = frame.bank;
-          data_due = 1'b1;
+        for (int level = 0; level < DEPTH; level++) begin
+          if (age == LAST_WORD + ROOT_STAGE + level) begin
+            expected_stage.level_load[level] = 1'b1;
+            expected_stage.level_bank[level] = frame.bank;
+          end
+        end
+        if (age == LAST_WORD + ROOT_STAGE) begin
+          data_due   = 1'b1;
           data_frame = frame;
         end
-        if (age == LAST_WORD + 2) begin
-          expected_stage.sum_load = 1'b1;
-          expected_stage.sum_bank = frame.bank;
-        end
-        if (age == LAST_WORD + 3) begin
+        if (age == LAST_WORD + SCORE_STAGE) begin
           expected_stage.score_load = 1'b1;
           expected_stage.score_bank = frame.bank;
-        end
-        if (age == LAST_WORD + 4) begin
-          expected_stage.result_load = 1'b1;
-          expected_stage.result_bank = frame.bank;
         end
         if (good(frame) && age == LAST_WORD + 2) begin
           latest_known = 1'b1;
@@ -402,7 +428,9 @@ module bae_classifier_control_tb;
     if (upsets_on && cycle % UPSET_SPACING == 0) begin
       int copy = below(3);
       int position = below(1 << 16);
-      case (below(5))
+      case (below(
+          5
+      ))
         0: begin
           `BAE_TB_FLIP(u_receiver.u_control, copy, position)
         end

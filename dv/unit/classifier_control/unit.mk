@@ -2,7 +2,8 @@
 
 CLASSIFIER_CONTROL_SOURCES := rtl/bae_pkg.sv rtl/bae_classifier_pkg.sv rtl/bae_tmr_copy.sv \
 	rtl/bae_tmr_reg.sv rtl/bae_clock_gate.sv rtl/bae_link_receiver.sv \
-	rtl/bae_decision_sequencer.sv dv/unit/classifier_control/bae_classifier_control_tb.sv
+	rtl/bae_decision_sequencer.sv rtl/bae_tree_evaluator.sv rtl/bae_score_unit.sv \
+	dv/unit/classifier_control/bae_classifier_control_tb.sv
 
 # The testbench deposits states into the TMR copies, which Verilator reports
 # as a second driver of those flops.
