@@ -1257,16 +1257,17 @@ autoencoder.
 Results
 -------
 
-The figures *before* are of the RTL before the changes below, with the netlists of ``make
-synth-classifier-small`` and ``make synth-classifier-large`` of that RTL. The figures *after* are
-of this revision. Both builds were synthesized on this RTL with ``make synth-classifier-small``
-and ``make synth-classifier-large``, and every flop of the copies is still in the netlist (15,345
-in the small build and 29,553 in the large one). ``make power-classifier-small`` and ``make
+The RTL column names three states: *first* is the classifier before any power change, *earlier*
+the RTL after the first two changes below, and *this* this revision, with the control state in
+groups and the path compare. Each was synthesized with ``make synth-classifier-small`` and ``make
+synth-classifier-large``. On this revision every flop of the copies is still in the netlist
+(15,345 in the small build and 29,553 in the large one, in 234 copies). ``make power-classifier-small`` and ``make
 power-classifier-large`` then measured each netlist as synthesized and at the placement start. In
 every run the model matched all 1,099 decisions of the netlist, each 5 cycles after word 7, of
 which 332 triggered in the small build and 331 in the large one, and every net but ``clk_i`` took
 its activity from the run. Power is in mW, split into clock and data as for the autoencoder. The
-figures *after* are given to three decimals, as OpenSTA's power per unit gives them.
+figures of the later two states are given to three decimals, as OpenSTA's power per unit gives
+them.
 
 .. list-table:: Totals, ``make power-classifier-small`` and ``make power-classifier-large`` (mW)
    :header-rows: 1
@@ -1281,7 +1282,7 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - Data
      - Target
    * - small
-     - before
+     - first
      - placement start
      - 94,226
      - 2.13
@@ -1289,7 +1290,7 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 0.80
      - 1
    * - small
-     - before
+     - first
      - as synthesized
      - 164,003
      - 2.21
@@ -1297,7 +1298,7 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 0.86
      - 1
    * - small
-     - after
+     - earlier
      - placement start
      - 93,936
      - 1.839
@@ -1305,15 +1306,31 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 0.802
      - 1
    * - small
-     - after
+     - earlier
      - as synthesized
      - 165,093
      - 1.909
      - 1.016
      - 0.859
      - 1
+   * - small
+     - this
+     - placement start
+     - 88,360
+     - 1.180
+     - 0.600
+     - 0.560
+     - 1
+   * - small
+     - this
+     - as synthesized
+     - 157,894
+     - 1.257
+     - 0.600
+     - 0.626
+     - 1
    * - large
-     - before
+     - first
      - placement start
      - 185,666
      - 3.50
@@ -1321,7 +1338,7 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 2.02
      - 2
    * - large
-     - before
+     - first
      - as synthesized
      - 374,038
      - 5.35
@@ -1329,7 +1346,7 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 3.84
      - 2
    * - large
-     - after
+     - earlier
      - placement start
      - 183,666
      - 3.175
@@ -1337,22 +1354,38 @@ figures *after* are given to three decimals, as OpenSTA's power per unit gives t
      - 1.997
      - 2
    * - large
-     - after
+     - earlier
      - as synthesized
      - 369,311
      - 5.029
      - 1.134
      - 3.820
      - 2
+   * - large
+     - this
+     - placement start
+     - 170,036
+     - 2.073
+     - 0.710
+     - 1.323
+     - 2
+   * - large
+     - this
+     - as synthesized
+     - 333,228
+     - 2.384
+     - 0.710
+     - 1.605
+     - 2
 
 Both builds miss their targets on this revision. At the placement start the small build draws
-1.839 mW against 1 mW, and the large build draws 3.175 mW against 2 mW. The changes below took
+1.180 mW against 1 mW, and the large build draws 2.073 mW against 2 mW. The changes below took
 the small build down from 2.13 mW and the large build from 3.50 mW.
 
-The netlist as synthesized still holds the buffers that synthesis inserted (81,944 of the small
-build's 165,093 cells and 208,516 of the large build's 369,311). OpenROAD removes them before it
-repairs the design for the placement start, which therefore has 71,157 cells fewer in the small
-build and 185,645 fewer in the large one, and draws 0.070 mW and 1.854 mW less.
+The netlist as synthesized still holds the buffers that synthesis inserted (79,382 of the small
+build's 157,894 cells and 182,101 of the large build's 333,228). OpenROAD removes them before it
+repairs the design for the placement start, which therefore has 69,534 cells fewer in the small
+build and 163,192 fewer in the large one, and draws 0.077 mW and 0.311 mW less.
 
 Budget per unit, small build
 ----------------------------
@@ -1368,52 +1401,52 @@ Budget per unit, small build
      - Data
      - Share
    * - Tree evaluator
-     - 12,287
-     - 0.600
-     - 0.058
-     - 0.538
-     - 33%
-   * - Decision sequencer
-     - 957
-     - 0.394
-     - 0.361
-     - 0.033
-     - 21%
-   * - Link receiver
-     - 327
-     - 0.337
-     - 0.228
-     - 0.109
-     - 18%
+     - 6,601
+     - 0.377
+     - 0.051
+     - 0.324
+     - 32%
    * - Tree store
-     - 73,334
-     - 0.301
+     - 73,131
+     - 0.303
      - 0.246
-     - 0.039
-     - 16%
+     - 0.041
+     - 26%
+   * - Link receiver
+     - 422
+     - 0.235
+     - 0.132
+     - 0.103
+     - 20%
    * - Score unit
-     - 1,528
-     - 0.115
-     - 0.042
-     - 0.073
-     - 6%
+     - 1,763
+     - 0.107
+     - 0.041
+     - 0.066
+     - 9%
    * - I2C target and registers
-     - 5,485
-     - 0.068
+     - 5,429
+     - 0.069
      - 0.058
-     - 0.009
-     - 4%
+     - 0.010
+     - 6%
+   * - Decision sequencer
+     - 996
+     - 0.065
+     - 0.049
+     - 0.017
+     - 6%
    * - Reset synchronizer
      - 18
      - 0.025
      - 0.025
      - 0.000
-     - 1%
+     - 2%
    * - Total
-     - 93,936
-     - 1.839
-     - 1.016
-     - 0.802
+     - 88,360
+     - 1.180
+     - 0.600
+     - 0.560
      - 100%
 
 Budget per unit, large build
@@ -1430,41 +1463,41 @@ Budget per unit, large build
      - Data
      - Share
    * - Tree evaluator
-     - 30,505
-     - 1.759
-     - 0.115
-     - 1.633
-     - 55%
-   * - Link receiver
-     - 418
-     - 0.405
-     - 0.260
-     - 0.145
-     - 13%
-   * - Decision sequencer
-     - 956
-     - 0.393
-     - 0.361
-     - 0.033
-     - 12%
+     - 17,157
+     - 1.129
+     - 0.099
+     - 1.024
+     - 54%
    * - Tree store
-     - 143,707
+     - 143,715
      - 0.330
      - 0.254
      - 0.044
-     - 10%
+     - 16%
+   * - Link receiver
+     - 502
+     - 0.298
+     - 0.164
+     - 0.133
+     - 14%
    * - Score unit
-     - 2,650
-     - 0.195
-     - 0.062
-     - 0.132
-     - 6%
+     - 2,215
+     - 0.158
+     - 0.061
+     - 0.096
+     - 8%
    * - I2C target and registers
-     - 5,412
-     - 0.069
+     - 5,430
+     - 0.068
      - 0.058
-     - 0.010
-     - 2%
+     - 0.009
+     - 3%
+   * - Decision sequencer
+     - 999
+     - 0.066
+     - 0.049
+     - 0.017
+     - 3%
    * - Reset synchronizer
      - 18
      - 0.025
@@ -1472,10 +1505,10 @@ Budget per unit, large build
      - 0.000
      - 1%
    * - Total
-     - 183,666
-     - 3.175
-     - 1.134
-     - 1.997
+     - 170,036
+     - 2.073
+     - 0.710
+     - 1.323
      - 100%
 
 Budget per cell class, small build
@@ -1491,36 +1524,36 @@ Budget per cell class, small build
      - Clock
      - Data
      - Share
+   * - Combinational logic
+     - 56,925
+     - 0.288
+     - 0.000
+     - 0.279
+     - 24%
+   * - Clock gates
+     - 221
+     - 0.252
+     - 0.245
+     - 0.007
+     - 21%
    * - Flops of the triplicated copies
      - 15,345
-     - 0.644
-     - 0.579
-     - 0.057
-     - 35%
-   * - Combinational logic
-     - 61,507
-     - 0.465
-     - 0.000
-     - 0.456
-     - 25%
-   * - Clock gates
-     - 216
-     - 0.277
-     - 0.268
-     - 0.009
-     - 15%
+     - 0.243
+     - 0.194
+     - 0.041
+     - 21%
    * - Flops outside the copies
-     - 279
-     - 0.232
-     - 0.169
-     - 0.063
-     - 13%
+     - 263
+     - 0.226
+     - 0.161
+     - 0.065
+     - 19%
    * - Buffers and inverters
-     - 12,553
-     - 0.220
+     - 11,570
+     - 0.171
      - 0.000
-     - 0.216
-     - 12%
+     - 0.167
+     - 14%
    * - Tie cells
      - 4,036
      - 0.000
@@ -1528,10 +1561,10 @@ Budget per cell class, small build
      - 0.000
      - 0%
    * - Total
-     - 93,936
-     - 1.839
-     - 1.016
-     - 0.802
+     - 88,360
+     - 1.180
+     - 0.600
+     - 0.560
      - 100%
 
 Budget per cell class, large build
@@ -1548,35 +1581,35 @@ Budget per cell class, large build
      - Data
      - Share
    * - Combinational logic
-     - 118,306
-     - 1.207
+     - 108,835
+     - 0.709
      - 0.000
-     - 1.188
-     - 38%
+     - 0.693
+     - 34%
+   * - Buffers and inverters
+     - 24,234
+     - 0.471
+     - 0.000
+     - 0.463
+     - 23%
+   * - Flops outside the copies
+     - 463
+     - 0.373
+     - 0.256
+     - 0.117
+     - 18%
+   * - Clock gates
+     - 227
+     - 0.265
+     - 0.258
+     - 0.007
+     - 13%
    * - Flops of the triplicated copies
      - 29,553
-     - 0.656
-     - 0.581
-     - 0.060
-     - 21%
-   * - Buffers and inverters
-     - 28,366
-     - 0.637
-     - 0.000
-     - 0.628
-     - 20%
-   * - Flops outside the copies
-     - 495
-     - 0.384
-     - 0.272
-     - 0.113
+     - 0.254
+     - 0.196
+     - 0.043
      - 12%
-   * - Clock gates
-     - 222
-     - 0.291
-     - 0.282
-     - 0.009
-     - 9%
    * - Tie cells
      - 6,724
      - 0.001
@@ -1584,19 +1617,20 @@ Budget per cell class, large build
      - 0.000
      - 0%
    * - Total
-     - 183,666
-     - 3.175
-     - 1.134
-     - 1.997
+     - 170,036
+     - 2.073
+     - 0.710
+     - 1.323
      - 100%
 
 Changes
 -------
 
-Two changes of this revision cut the power at the placement start from 2.13 to 1.839 mW in the
-small build and from 3.50 to 3.175 mW in the large one. Every decision stays bit-exact, the
-latency stays at 5 cycles after word 7, and every register that changed is still triplicated and
-corrected at the next edge after a flip.
+Four changes cut the power at the placement start. The first two took the small build from 2.13
+to 1.839 mW and the large build from 3.50 to 3.175 mW, and the control state in groups and the path
+compare then took them to 1.180 and 2.073 mW. Every decision stays bit-exact, the latency
+stays at 5 cycles after word 7, and every register that changed is still triplicated and corrected
+at the next edge after a flip.
 
 The decision sequencer's state (``u_state``, 51 bits) is now clocked on change. Its delay line
 moves in every cycle in which a token is in flight, so a frame of eight words changes it in five
@@ -1611,7 +1645,7 @@ of their own (``u_decision_counters``, 16 bits), and the upper bytes and snapsho
 register file drew 0.200 mW in the small build and 0.20 mW in the large one, and draws 0.068 mW
 and 0.069 mW. The other units moved by at most 0.04 mW between the netlists of a build.
 
-.. list-table:: Power per unit at the placement start, before and after (mW)
+.. list-table:: Power per unit at the placement start, first and earlier RTL (mW)
    :header-rows: 1
    :widths: 32 17 17 17 17
 
@@ -1755,25 +1789,86 @@ The sequencer's copy flops are now clocked in few cycles, and its clock power fe
 0.049 mW. The evaluator and score unit lost data power only through the held stage banks, because
 their logic did not change.
 
+Path compare
+------------
+
+Each tree now compares only the three nodes on its path, one level per cycle, as the Path compare
+document describes. A feature bit reaches three multiplexers per tree instead of seven, and the
+evaluator holds 96 flops in the small build (192 large) where it held 112 (224). The change was
+measured on top of the control state in groups, with ``make synth-classifier-small`` and ``make
+power-classifier-small``, and with ``make synth-classifier-large`` and ``make
+power-classifier-large``.
+
+.. list-table:: Power at the placement start before and after the path compare (mW)
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Unit
+     - Small, before
+     - Small, after
+     - Large, before
+     - Large, after
+   * - Tree evaluator
+     - 0.467
+     - 0.377
+     - 1.759
+     - 1.129
+   * - Tree store
+     - 0.301
+     - 0.303
+     - 0.330
+     - 0.330
+   * - Link receiver
+     - 0.234
+     - 0.235
+     - 0.405
+     - 0.298
+   * - Score unit
+     - 0.088
+     - 0.107
+     - 0.195
+     - 0.158
+   * - I2C target and registers
+     - 0.069
+     - 0.069
+     - 0.069
+     - 0.068
+   * - Decision sequencer
+     - 0.065
+     - 0.065
+     - 0.393
+     - 0.066
+   * - Reset synchronizer
+     - 0.025
+     - 0.025
+     - 0.025
+     - 0.025
+   * - Total
+     - 1.248
+     - 1.180
+     - 3.175
+     - 2.073
+
+The large build was not measured between the two changes, so its column *before* is the earlier
+RTL, without the control state in groups.
+
+The evaluator's data power fell, and the score unit's rose a little, because its first adder
+levels now follow the level-2 compare, whose result can change twice per frame. The longest path
+of the small build is now the level-2 compare through the leaf into the group sums, from the bank
+field of a token slot. It has 7.29 ns of setup slack at the slow corner after buffering (8.11 ns
+before), and the large build has 6.31 ns (6.88 ns before).
+
 Where the rest goes
 -------------------
 
-More than half of the small build's power is clock power (1.016 of 1.839 mW), most of it in
-registers that reload while they change or in gates that take the clock in every cycle. The
-receiver's state (``u_control``, 13 bits) changes in every cycle of back-to-back frames, so its 39
-copy flops reload at every edge. The sequencer still clocks its 153 copy flops in five cycles of
-eight (0.361 mW of clock power). The tree store's 180 copy gates take the clock in every cycle,
-although their segments are clocked only by a write or a repair, and its scrub pointer counts in
-every cycle. The store draws 0.246 mW of clock power, and the clock gates of the whole classifier
-0.277 mW.
+The small build draws 1.180 mW at the placement start, 0.600 mW of it clock power. The clock gates
+of the whole classifier take 0.252 mW, most of it in the tree store's 180 copy gates, which take
+the clock in every cycle although their segments are clocked only by a write or a repair. With its
+scrub pointer, which counts in every cycle, the store draws 0.246 mW of clock power. The link
+receiver draws 0.235 mW: its count and CRC flops and its nine clock gates take the clock in every
+cycle of back-to-back traffic, and every link word fans out to the word registers and the CRC.
 
-The data power is mostly the tree evaluator's (0.538 mW, and 1.633 mW in the large build). Every
-feature bit that changes reaches the feature multiplexers of all 112 nodes, whose selects are
-static, and the multiplexers and the buffers that fan the features out take most of it. Each
-feature bit changes at most once per frame, whether the receiver loads the frame word by word or
-all at once, so a single load of the features would not reduce this. The large build has twice the
-nodes and twice the features, and its evaluator alone draws 1.759 mW of the 2 mW target.
-
-The split of the evaluator's data power by cell type was summed from OpenSTA's power per instance
-in a ``make power-classifier-small`` run on an earlier synthesis of this RTL, and was not repeated
-on the netlists above.
+The evaluator's data power (0.324 mW small, 1.024 mW large) was not split by level. The
+root level's multiplexers read the receiver's word registers, which change while the next frame
+arrives, and the multiplexers of the two lower levels change with the path bits and the held
+features once or twice per frame.

@@ -8,7 +8,8 @@ prove: mode prove
 prove: depth 16
 cover: mode cover
 cover: depth 16
-timeout 300
+small: timeout 300
+large: timeout 900
 
 [engines]
 prove: smtbmc yices

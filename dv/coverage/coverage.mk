@@ -25,7 +25,7 @@ CLASSIFIER_COVER_MODULES := bae_classifier_cover
 
 # Unit tests of the classifier, whose data go into the classifier's report
 # only
-CLASSIFIER_COVERAGE_UNITS := classifier_control tree_store
+CLASSIFIER_COVERAGE_UNITS := classifier_control tree_store tree_evaluator
 CLASSIFIER_UNIT_RESULTS = $(foreach unit,$(CLASSIFIER_COVERAGE_UNITS),$(UNIT_RESULTS_$(unit)))
 
 .PHONY: coverage coverage-autoencoder coverage-classifier

@@ -75,8 +75,9 @@ Test, coverage, netlist and power runs are described in `dv/README.rst`, the pro
 
 The classifier (`bae_classifier`) taps the autoencoder's `link_word_o`, `link_sof_o` and
 `link_valid_o` on the same clock. It checks each frame's sync pattern and CRC-8, takes the latents
-as features, and evaluates every node of every depth-3 tree in parallel with the trees of the bank
-named in the frame's own header, so a swap of the autoencoder's weights also swaps the trees. The
+as features, and walks every depth-3 tree of the bank named in the frame's own header one level
+per cycle, comparing only the three nodes on each tree's path (Path compare document), so a swap
+of the autoencoder's weights also swaps the trees. The
 score is the bias plus one leaf per tree, saturated to 16 bits, and the frame triggers when
 triggering is enabled and the score reaches the decision threshold. It sits on the same I2C bus at
 its own address. The specification is `doc/classifier.rst` and the register map
@@ -176,17 +177,23 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small: 225 copies found, as many as the RTL has, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large: 225 copies, as many as the RTL has, 159 flips (80 register, 79 tree item), 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
 | start from X, netlist | every control output known after reset | small: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact. Large: the same, 1,663 decisions | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.839 mW (1.909 mW as synthesized), missed. Large: 3.175 mW (5.029 mW as synthesized), missed | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +8.09 ns. After buffering, setup +8.11 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -57.6 ns on unbuffered high-fanout nets. After buffering, setup +6.88 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| size | | small 165,093 cells (81,944 of them synthesis buffers), 15,624 flops, 225 triplicated copies kept, 93,936 cells at the placement start. Large 369,311 cells (208,516 of them synthesis buffers), 30,048 flops, 225 copies kept, 183,666 cells at the placement start | `make synth`, `make power` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 1.180 mW (1.257 mW as synthesized), missed. Large: 2.073 mW (2.384 mW as synthesized), missed | `make power-classifier-small`, `make power-classifier-large` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.78 ns. After buffering, setup +7.29 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -6.25 ns on unbuffered high-fanout nets. After buffering, setup +6.31 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
+| size | | small 157,894 cells (79,382 of them synthesis buffers), 15,608 flops, 234 triplicated copies kept, 88,360 cells at the placement start. Large 333,228 cells (182,101 of them synthesis buffers), 30,016 flops, 234 copies kept, 170,036 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 29,753 cells on the RTL before the sequencer and counter change. Routed globally without overflow with setup slack +0.25 ns at the slow corner, and detailed routing did not finish (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | 96.5% of lines (414 of 429) and 93.9% of branches (123 of 131). All 38 cover points are hit | `make coverage` |
-| mutants killed | 20 drawn, at most 2 waived in the table | 20 rows: 18 killed, row 56 proved equivalent, row 43 waived (known issues) | `make mutants` |
+| mutants killed | 20 drawn, at most 2 waived in the table | 15 rows. Rows 48, 49, 50, 52 and 55 left with their lines when the evaluator took the path compare. The 10 rows of the receiver, sequencer, evaluator and score unit were run on this revision: 9 killed, row 56 proved equivalent. The 5 rows of the tree store and register file were not run again (18 killed, row 56 equivalent and row 43 waived on the revision before) | `make mutants` |
 
-Every classifier figure above is of this revision, apart from the layout at 4 trees, which ran on
-the RTL before the decision sequencer's state was clocked on change.
+The classifier's latency, throughput, accuracy, RTL upset, integration, power, timing, size and
+mutant figures above are of this revision, with the receiver and sequencer state in groups and the
+path compare. The netlist upset and X-start runs, the coverage and the tree-store voter proofs were
+not run again on it and are of the revision before. The layout at 4 trees ran on the RTL before
+the decision sequencer's state was clocked on change. On this revision `make test-classifier`
+passes its 52 runs, and the new cases `held_features`, `every_path`, `threshold_saturated` (both
+builds) and `index_past_levels` (small) pass run one by one. The classifier proofs
+`classifier_recovery` and `classifier_latency` (prove and cover tasks) and their simulations pass.
 
 ### CI
 
@@ -270,7 +277,7 @@ the power ring's via stacks.
 | The weight store's layout is not complete. | Four runs, the last two with 40% reserved in global routing. On this revision it routes globally without overflow with setup slack +0.57 ns (`item_write_i` to `upset_o`, combinational through the segment's mismatch flag), and its detailed router went from 23,193 violations after the first iteration to none after the fifth. The antenna repair that follows had found 34 antenna violations and was rerouting them, so the run had no finished routing, DRC or timing report when these figures were taken. The run before the store access module had 21,773 after the first iteration and 10,337 at 90% of the second. If the `upset_o` path fails after routing, it must be registered in the RTL. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
 | The classifier's layout is not complete. | It is laid out whole at 4 trees (`make pnr`), 29,753 cells. The first attempt routed globally without overflow with setup slack +0.25 ns and had 20,301 detailed routing violations after the first iteration and 10,435 at 90% of the second, like the weight store, when it was stopped for time. It predates this revision's classifier and store changes. |
-| The classifier misses both power targets. Small: 1.839 mW against 1 mW. Large: 3.175 mW against 2 mW. | One attempt: the decision sequencer's state is clocked only on change and the counters' lowest bytes have a group of their own (2.13 to 1.84 mW in the small build, 3.50 to 3.18 mW in the large one). The tree evaluator draws 0.600 mW of the small build's power and 1.759 mW of the large build's, most of it in the feature multiplexers of all seven nodes of every tree. Comparing only the three nodes on each tree's path would change the latency budget, so it needs a review before it is built and was not tried. |
+| The classifier misses both power targets. Small: 1.180 mW against 1 mW. Large: 2.073 mW against 2 mW. | Two attempts. The first clocked the sequencer's state on change and gave the counters' lowest bytes a group of their own (2.13 to 1.84 mW small, 3.50 to 3.18 mW large). The second held the receiver's and sequencer's state in groups clocked on change and made each tree compare only the three nodes on its path (1.84 to 1.18 mW small, 3.18 to 2.07 mW large, `make power-classifier-small` and `make power-classifier-large`). The rest is mostly the evaluator's data power (0.324 mW small, 1.024 mW large), the tree store's 180 copy gates and scrub pointer clocked in every cycle (0.246 mW of clock power small) and the link receiver (0.235 mW small, 0.298 mW large). |
 | Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout, which would repair it, did not finish (known issue above). |
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +2.29 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
