@@ -7,8 +7,8 @@ cycle after word 7 every tree compares its root, in the next cycle the child tha
 and in the cycle after that the grandchild that the first two decisions chose, whose decision picks
 the leaf. A tree therefore has three feature multiplexers and three comparators where it had seven,
 and a feature bit fans out to 3 ``TREES`` multiplexers instead of 7 ``TREES``. The decision still
-leaves exactly ``LATENCY`` = 5 cycles after word 7. Nothing changes at the ports, in the registers
-or in the sequencer's tokens, and every decision field stays bit-exact to the model.
+leaves exactly ``LATENCY`` = 5 cycles after word 7. Nothing changes at the ports, in the register
+map or in the sequencer's tokens, and every decision field stays bit-exact to the model.
 
 The change is internal to the evaluator and the score unit. The sequencer gives the same four
 strobes in the same cycles as before, decoded from the same voted state, and only their consumers

@@ -191,8 +191,8 @@ mutant figures above are of this revision, with the receiver and sequencer state
 path compare. The netlist upset and X-start runs, the coverage and the tree-store voter proofs were
 not run again on it and are of the revision before. The layout at 4 trees ran on the RTL before
 the decision sequencer's state was clocked on change. On this revision `make test-classifier`
-passes its 52 runs, and the new cases `held_features`, `every_path`, `threshold_saturated` (both
-builds) and `index_past_levels` (small) pass run one by one. The classifier proofs
+passes its 59 runs, with the new cases `held_features`, `every_path`, `threshold_saturated` (both
+builds) and `index_past_levels` (small). The classifier proofs
 `classifier_recovery` and `classifier_latency` (prove and cover tasks) and their simulations pass.
 
 ### CI
