@@ -197,7 +197,7 @@ builds) and `index_past_levels` (small). The classifier proofs
 
 ### CI
 
-`.ci/run` passes on this revision in 2,239 s on 8 cores. `make ci` runs the proofs first with
+`.ci/run` passed on the revision before the classifier's control groups and path compare in 2,239 s on 8 cores, and was not run again since. `make ci` runs the proofs first with
 the job slots to themselves (formal, 239 s), then lint (137 s), elaboration (81 s), the mutants
 (1,674 s) and the tests (1,993 s) side by side in one make of 8 jobs, and coverage (7 s) once the
 tests are done. Two large power runs and a large netlist build shared the machine, at a load of 8
