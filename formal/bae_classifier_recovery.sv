@@ -163,12 +163,17 @@ module bae_classifier_recovery
   end
 
 `ifdef FORMAL
-  // Both sequencers keep their state in plain copies here. A copy clocked on
-  // change loads d_i at every edge at which it differs and holds otherwise,
-  // so from any state it holds the d_i of the cycle before, as the tmr_reg
-  // proofs show. Its gate and comparator double the time of this proof.
-  defparam u_reference_sequencer.u_state.CLOCK_ON_CHANGE = 1'b0;
-  defparam u_sequencer.u_state.CLOCK_ON_CHANGE = 1'b0;
+  // The state groups that the receivers and sequencers clock on change are
+  // plain copies here. A copy clocked on change loads d_i at every edge at
+  // which it differs and holds otherwise, so from any state it holds the d_i
+  // of the cycle before, as the tmr_reg proofs show. Its gate and comparator
+  // double the time of this proof.
+  defparam u_reference_sequencer.u_fields.CLOCK_ON_CHANGE = 1'b0;
+  defparam u_reference_sequencer.u_far.CLOCK_ON_CHANGE = 1'b0;
+  defparam u_sequencer.u_fields.CLOCK_ON_CHANGE = 1'b0;
+  defparam u_sequencer.u_far.CLOCK_ON_CHANGE = 1'b0;
+  defparam u_reference_receiver.u_frame.CLOCK_ON_CHANGE = 1'b0;
+  defparam u_receiver.u_frame.CLOCK_ON_CHANGE = 1'b0;
 
   logic started_q = 1'b0;
 
