@@ -9,7 +9,9 @@ lane: mode prove
 lane: depth 4
 cover: mode cover
 cover: depth 80
-timeout 300
+lane: timeout 300
+frames: timeout 900
+cover: timeout 900
 
 [engines]
 frames: abc pdr

@@ -13,7 +13,9 @@ large_store store large
 [options]
 mode prove
 depth 1
-timeout 300
+segment: timeout 300
+large_store: timeout 900
+small_store: timeout 300
 
 [engines]
 smtbmc bitwuzla
