@@ -36,9 +36,11 @@ power:
 
 # The report of a build holds both netlists
 define POWER_BUILD_RULE
-power-$(1): $(foreach netlist,$(POWER_NETLISTS),build/power-$(1)/$(netlist)/power.txt)
-	@cat $$^ > build/power-$(1)/power.txt
-	@grep -h "^power " $$^
+power-$(1): $(foreach netlist,$(POWER_NETLISTS),build/power-$(1)/$(netlist)/power.txt) \
+    $(if $(filter place,$(POWER_NETLISTS)),build/power-$(1)/place/mac_split.txt build/power-$(1)/place/operand_stats.txt)
+	@cat $$(filter %/power.txt,$$^) > build/power-$(1)/power.txt
+	@cat $$(filter-out %/power.txt,$$^)
+	@grep -h "^power " $$(filter %/power.txt,$$^)
 	@grep -q "^power $(1), placement start: .* under the target" build/power-$(1)/place/power.txt
 endef
 $(foreach build,$(POWER_BUILDS),$(eval $(call POWER_BUILD_RULE,$(build))))
@@ -83,7 +85,22 @@ build/power-%/$(1)/activity.vcd: build/power-%/$(1)/bae_netlist_tb.vvp build/pow
 build/power-%/$(1)/power.txt: build/power-%/$(1)/activity.vcd build/power-%/$(1)/bae_netlist_access.svh syn/power.tcl
 	set -o pipefail; BAE_BUILD=$$* BAE_NETLIST_LABEL="$(POWER_LABEL_$(1))" BAE_LIBERTY=$$(POWER_LIBERTY) \
 	  BAE_NETLIST=$$(@D)/netlist.v BAE_UNITS=$$(@D)/units.txt BAE_POWER_TARGET_MW=$$(POWER_TARGET_$$*) \
-	  BAE_ACTIVITY=$$< BAE_VCD_SCOPE=bae_netlist_tb/dut sta -no_splash -exit syn/power.tcl 2>&1 | tee $$@.part
+	  BAE_ACTIVITY=$$< BAE_VCD_SCOPE=bae_netlist_tb/dut BAE_INSTANCE_POWER=$$(@D)/instances.txt \
+	  sta -no_splash -exit syn/power.tcl 2>&1 | tee $$@.part
+	mv $$@.part $$@
+
+# The MAC array split into its parts, and the operand statistics of the same
+# run from the model
+build/power-%/$(1)/mac_split.txt: build/power-%/$(1)/power.txt dv/power/mac_split.py
+	$$(PYTHON) dv/power/mac_split.py $$(@D)/netlist.v $$(@D)/instances.txt $$@.part --build $$* \
+	  --label "$(POWER_LABEL_$(1))" > $$(@D)/mac_split.log 2>&1 || { tail -n 20 $$(@D)/mac_split.log; exit 1; }
+	@tail -n 1 $$(@D)/mac_split.log
+	mv $$@.part $$@
+
+build/power-%/$(1)/operand_stats.txt: build/power-%/$(1)/activity.vcd dv/power/operand_stats.py dv/model/bae_model.py
+	$$(PYTHON) dv/power/operand_stats.py build/power-$$*/scenario.txt $$(@D)/trace.txt $$@.part \
+	  --start $$(POWER_START) --cycles $$(POWER_CYCLES) > $$(@D)/operand_stats.log 2>&1 \
+	  || { tail -n 20 $$(@D)/operand_stats.log; exit 1; }
 	mv $$@.part $$@
 endef
 $(foreach netlist,$(POWER_NETLISTS),$(eval $(call POWER_NETLIST_RULES,$(netlist))))

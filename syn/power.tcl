@@ -85,8 +85,10 @@ proc cell_class {name ref} {
   return "logic"
 }
 
-# Power summed per unit and per cell class
-proc group_power {units} {
+# Power summed per unit and per cell class. With BAE_INSTANCE_POWER set, the
+# full pass keeps the power of every cell and the clock pass writes it out
+# with its clock part, for dv/power/mac_split.py.
+proc group_power {units {pass ""}} {
   set scene [sta::cmd_scene]
   set sums [dict create]
   set missing 0
@@ -100,6 +102,12 @@ proc group_power {units} {
     }
     set class [cell_class $name [get_property $inst ref_name]]
     lassign [sta::instance_power $inst $scene] internal switching leakage total
+    if {$pass == "full"} {
+      dict set ::instance_power $name [list $internal $switching $leakage]
+    } elseif {$pass == "clock"} {
+      puts $::instance_file [format "%s %s %s %.6e %.6e %.6e %.6e" $name [get_property $inst ref_name] $unit\
+        {*}[dict get $::instance_power $name] [expr {$internal + $switching}]]
+    }
     foreach group [list "unit,$unit" "class,$class"] {
       dict incr sums "$group,cells"
       foreach field {internal switching leakage total} value [list $internal $switching $leakage $total] {
@@ -113,7 +121,9 @@ proc group_power {units} {
   return [list $sums $missing]
 }
 
-lassign [group_power $units] full missing
+set instance_pass [expr {[info exists ::env(BAE_INSTANCE_POWER)] ? "full" : ""}]
+set instance_power [dict create]
+lassign [group_power $units $instance_pass] full missing
 
 # Every data net keeps its level and stops toggling, set at its driver
 set still {}
@@ -128,7 +138,16 @@ foreach {pin duty} $still {
 foreach port [all_inputs -no_clocks] {
   sta::set_power_input_port_activity $port 0.0 [lindex [get_property [sta::get_port_pin $port] activity] 1]
 }
-lassign [group_power $units] clock_only unused
+if {$instance_pass != ""} {
+  set instance_file [open $::env(BAE_INSTANCE_POWER) w]
+  puts $instance_file "# cell type unit internal switching leakage clock (W)"
+  set instance_pass clock
+}
+lassign [group_power $units $instance_pass] clock_only unused
+if {$instance_pass != ""} {
+  close $instance_file
+  unset instance_power
+}
 
 proc mw {watts} {
   return [format "%8.3f" [expr {$watts * 1e3}]]
