@@ -1215,6 +1215,231 @@ it, and the data power of the multipliers and adder trees has to come down as we
 build, the activity comes from a simulation without delays and counts no glitches, so the data
 power of the adder trees in silicon will be higher than these figures.
 
+MAC array by part
+=================
+
+The MAC array draws 25.594 mW of the large build's 29.926 mW at the placement start (section Large
+build on this revision), so its cells are split further into the parts of its data path and
+control. ``make power-large`` and ``make power-small`` write the power of every cell of the
+placement start to ``instances.txt``, with each cell's clock part found as for the units, and
+``dv/power/mac_split.py`` sums the cells of the MAC array per part into ``mac_split.txt``, both in
+``build/power-<build>/place``. The parts add up to the MAC array's figure in ``power.txt``.
+
+Synthesis keeps the names of the flops, the clock gates and the triplicated copies, so each of
+them is counted with its register. Every other cell is attributed by its cone, that is by the
+registers and array inputs in its fan-in and the registers its output reaches. Logic that loads
+the conv sums is the weight row select if no operand is in its fan-in, a multiplier if the weights
+of at most one tap are, and a tree if those of two or more taps are. Logic that loads the dense row
+sums at issue is a weight multiplexer if no activation bit is in its fan-in, a multiplier if the
+bits of exactly one activation are, and a row tree if those of two or more activations are. Logic
+fed only by voted copies goes to their lines or controls, logic that reaches nothing but gate
+enables goes to the clock gates, and the rest goes to the stage whose register it loads. A buffer
+that ``repair_design`` inserted counts with the cell at the root of its buffer tree, and a cell
+that no rule fits is listed as unattributed. Some parts therefore hold more than their name says:
+
+Conv multipliers
+   The operand isolation of each tap and the buffers that fan the operands out.
+Conv sums and requantization
+   The sum and requantization registers with their live flags, and the ReLU and rounding logic
+   between them.
+Activation registers
+   The eight groups of the conv layer's results and nonzero flags, with the buffers that carry
+   them to the dense multipliers and weight multiplexers.
+Dense weight multiplexers
+   The select AND-OR of each multiplier with its cut by the nonzero flag, and the buffers of the
+   bank's dense weight lines.
+Held row sums
+   The row sums at issue and a cycle later, with their live flags.
+Accumulators and rotation
+   The rotating select of the row sums, the adders and the accumulator registers.
+Latent requantization
+   The rounding of the accumulators and the latent registers.
+Phase and record lines
+   The dense layer's phase and record copies, their voters and mismatch logic, the AND gates of the
+   select lines and the buffers that fan them out.
+Control copies
+   The conv layer's triplicated selects, result bank and gate enables, with their decode, voters,
+   buffers and mismatch logic.
+Clock gates
+   The gate cells of the pipeline groups and the logic that builds their conditions from live and
+   nonzero flags.
+
+.. list-table:: MAC array by part, small build, placement start (mW)
+   :header-rows: 1
+   :widths: 34 13 13 13 13
+
+   * - Part
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - Conv weight row select
+     - 1,327
+     - 0.138
+     - 0.000
+     - 0.137
+   * - Conv multipliers
+     - 5,342
+     - 0.911
+     - 0.000
+     - 0.910
+   * - Conv trees
+     - 1,276
+     - 0.257
+     - 0.000
+     - 0.257
+   * - Conv sums and requantization
+     - 533
+     - 0.261
+     - 0.173
+     - 0.087
+   * - Activation registers
+     - 329
+     - 0.085
+     - 0.044
+     - 0.041
+   * - Dense weight multiplexers
+     - 1,962
+     - 0.284
+     - 0.000
+     - 0.284
+   * - Dense multipliers
+     - 5,671
+     - 0.373
+     - 0.000
+     - 0.372
+   * - Dense row trees
+     - 634
+     - 0.053
+     - 0.000
+     - 0.052
+   * - Held row sums
+     - 384
+     - 0.702
+     - 0.504
+     - 0.197
+   * - Accumulators and rotation
+     - 2,740
+     - 0.794
+     - 0.331
+     - 0.463
+   * - Late weight copy
+     - 216
+     - 0.046
+     - 0.035
+     - 0.011
+   * - Latent shift copy
+     - 63
+     - 0.004
+     - 0.002
+     - 0.001
+   * - Latent requantization
+     - 1,651
+     - 0.158
+     - 0.030
+     - 0.127
+   * - Phase and record lines
+     - 994
+     - 0.468
+     - 0.175
+     - 0.292
+   * - Control copies
+     - 445
+     - 0.405
+     - 0.165
+     - 0.239
+   * - Clock gates
+     - 70
+     - 0.153
+     - 0.137
+     - 0.016
+   * - Reset buffers
+     - 102
+     - 0.000
+     - 0.000
+     - 0.000
+   * - Unattributed
+     - 0
+     - 0.000
+     - 0.000
+     - 0.000
+   * - Total
+     - 23,739
+     - 5.090
+     - 1.597
+     - 3.490
+
+In the small build (``make power-small``) the MAC array draws 5.090 mW, and every cell is
+attributed. The conv multipliers are its largest part (0.911 mW). Each of the 15 that are built
+reads one of two channels in alternate cycles and takes the next filter's weight every second
+cycle, so both of its operands move. The dense side draws 2.414 mW, most of it in the accumulators
+(0.794 mW) and the held row sums (0.702 mW, 0.504 mW of it clock power), while its multipliers draw
+0.373 mW and its weight multiplexers 0.284 mW. The phase and record lines, the control copies and
+the clock gates draw 1.026 mW together.
+
+Operand statistics
+------------------
+
+``make power-<build>`` also writes ``operand_stats.txt`` (``dv/power/operand_stats.py``). The
+script takes the frames of the run from the model that checked it and replays the RTL schedule
+over the same window, cycles 400 to 8,399: the conv multiplier of each built slot and tap in every
+conv step, and the dense multiplier of each group, half and activation in every latent step. A
+multiplier is live in a cycle in which its activation is nonzero in a valid frame, and only then
+does it see a weight. A weight sign change is counted over the pairs of consecutive cycles in which
+the same multiplier is live in both, and set bits over the live cycles. The small build's figures
+are from ``make power-small``. The large build's were taken with the same script from the RTL run
+of ``power_shower`` in ``make test``, whose frames start in the same cycles as in the netlist run.
+
+.. list-table:: Operands of the multipliers, cycles 400 to 8,399
+   :header-rows: 1
+   :widths: 10 10 14 14 14 18 20
+
+   * - Build
+     - Layer
+     - Multipliers
+     - Live per cycle
+     - Zero activations
+     - Set bits of a live activation
+     - Weight sign changes of a live multiplier
+   * - small
+     - conv
+     - 15
+     - 9.09
+     - 39.4%
+     - 5.43
+     - 24.9%
+   * - small
+     - dense
+     - 16
+     - 5.64
+     - 64.8%
+     - 3.45
+     - 43.7%
+   * - large
+     - conv
+     - 88
+     - 40.11
+     - 54.4%
+     - 4.55
+     - 51.6%
+   * - large
+     - dense
+     - 192
+     - 59.38
+     - 69.1%
+     - 3.06
+     - 49.0%
+
+The held activations keep a dense multiplier's activation for eight cycles, but its weight is the
+next latent's in every cycle, and in a live multiplier the weight changes sign in 44% (small) and
+49% (large) of the cycles, as often as random data would. A sign change of the weight flips the
+sign of the product and with it the upper bits of every sum the product enters. In the large build
+only 59 of the 192 dense multipliers are live in an average cycle, because 69% of the activations
+are zero after ReLU, and a live activation has 3.1 of its 8 bits set. A conv slot of the large
+build reads a fixed channel for the whole frame, so its activation holds while its weight follows
+the filter, whose sign changes in 52% of the live cycles. In the small build a slot reads two
+channels in turn, and the weight changes every second cycle, which gives 25%.
+
 Trigger classifier
 ==================
 
