@@ -18,7 +18,6 @@ TAPS = 9
 WEIGHT_W = 6
 ACT_W = 8
 SHIFT_W = 5
-GROUPS = 8
 
 # Parts in the order of the table
 PARTS = (
@@ -68,7 +67,6 @@ ABC_NAME = re.compile(r"_\d+_$")
 BANK_NET = re.compile(r"^bank\[(\d+)\]$")
 OPERAND_NET = re.compile(r"^operand\[(\d+)\]$")
 ACTIVATION_NET = re.compile(r"^u_mac_array\.conv_activation\[(\d+)\]$")
-NONZERO_NET = re.compile(r"^u_mac_array\.conv_nonzero\[(\d+)\]$")
 
 # Sources and sinks of the cones, one bit each
 KINDS = ("operand", "conv_weight", "dense_weight", "conv_shift", "dense_shift", "outside", "lines", "control",
@@ -92,8 +90,6 @@ class Bank:
     """Field of every bit of the top's bank nets, bae_bank_t [1:0]."""
 
     def __init__(self, build):
-        self.latents = build.latents
-        self.conv_outputs = build.conv_outputs
         self.dense_base = 2 * SHIFT_W
         self.conv_base = self.dense_base + build.latents * build.conv_outputs * WEIGHT_W
         self.calib_base = self.conv_base + build.filters * TAPS * WEIGHT_W
