@@ -51,13 +51,17 @@ issues with its best figure.
   deskew between lanes, calibration shifts, and silent zeroing of disabled lanes.
 - A fixed schedule with no backpressure: 12 (2) conv outputs per cycle, and a dense layer in which
   every activation group is held for a whole frame slot while its multipliers step through the
-  latents (`doc/dense_schedule.rst`). 8x6-bit multipliers with operand isolation and zero skip, so
-  a multiplier whose activation is zero stays still for the frame.
+  latents (`doc/dense_schedule.rst`). Operand isolation and zero skip, so a multiplier whose
+  activation is zero stays still for the frame. In the large build each row of P products is
+  summed from the base-4 digits of its offset weights (w + 32), which pick 0, a, 2a or 3a of the
+  held activation, so a new weight moves only the picks (`doc/power.rst`, section Row form of the
+  MAC array).
 - Stage controls registered one cycle ahead from the sequencer's view of the next cycle, as
   triplicated groups beside their loads (`doc/stage_control.rst`). Clock gates drive at most 256
   flops.
 - Two weight banks of triplicated items with a background scrubber, a per-copy clock gate in every
-  segment, and a bank swap only at a frame boundary.
+  segment, and a bank swap only at a frame boundary. Both stores are built from one bank module
+  (`bae_store_banks`).
 - Triplicated registers that hold for long stretches (the I2C target, lane lock state, the frame
   counter, the fast-command decoder) clock each copy only when it differs from its next value, and
   the framer loads its output register once per frame (`doc/power.rst`).
@@ -76,10 +80,10 @@ Test, coverage, netlist and power runs are described in `dv/README.rst`, the pro
 The classifier (`bae_classifier`) taps the autoencoder's `link_word_o`, `link_sof_o` and
 `link_valid_o` on the same clock. It checks each frame's sync pattern and CRC-8, takes the latents
 as features, and walks every depth-3 tree of the bank named in the frame's own header one level
-per cycle, comparing only the three nodes on each tree's path (Path compare document), so a swap
-of the autoencoder's weights also swaps the trees. The
-score is the bias plus one leaf per tree, saturated to 16 bits, and the frame triggers when
-triggering is enabled and the score reaches the decision threshold. It sits on the same I2C bus at
+per cycle, comparing only the three nodes on each tree's path (`doc/path_compare.rst`), so a swap
+of the autoencoder's weights also swaps the trees. The score is the bias plus one leaf per tree,
+saturated to 16 bits, and the frame triggers when triggering is enabled and the score reaches the
+decision threshold. It sits on the same I2C bus at
 its own address. The specification is `doc/classifier.rst` and the register map
 `sw/bae_classifier_regs.h`.
 
@@ -88,9 +92,10 @@ its own address. The specification is `doc/classifier.rst` and the register map
           |
   +-------v--------+  features, CRC, header  +----------------+  leaves  +-------------+
   | link receiver  |------------------------>| tree evaluator |--------->| score unit  |---> decision_o
-  | count, sync,   |                         | all nodes at   |          | sum, bias,  |     valid, trigger,
-  | CRC-8, cuts    |                         | once           |          | threshold   |     error, bank,
-  +-------+--------+                         +-------^--------+          +------^------+     score, counter
+  | count, sync,   |                         | the path's     |          | sum, bias,  |     valid, trigger,
+  | CRC-8, cuts    |                         | nodes, a level |          | threshold   |     error, bank,
+  +-------+--------+                         | per cycle      |          +------^------+     score, counter
+          |                                  +-------^--------+                 |
           | frame end, bank                          | trees                    | bias, threshold
   +-------v------------------------+         +-------+--------------------------+------+
   | decision sequencer (TMR tokens,|-------->|  tree store: 2 TMR banks, scrubber       |
