@@ -166,7 +166,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | small, this revision: every output known from the first cycle of reset and 48 frames bit-exact. Large: passed on the earlier RTL and not run on this revision's netlist (known issues) | `make netlist-test NETLIST_X_BUILDS="small large"` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: @AE_SMALL_PLACE@ mW (7.569 mW as synthesized), met. 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: @AE_LARGE_PLACE@ mW, missed. 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.20 ns. After buffering, setup +6.69 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.17 ns. After buffering, setup +6.69 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -109.7 ns on unbuffered high-fanout nets. After buffering, setup +1.96 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | seven of eight units pass on the RTL they were laid out on: the framer on this revision's, the MAC array and input capture on the earlier RTL, the rest on release 1.0's (table below). The weight store, on the earlier RTL, is routed with no DRC violation and misses setup by 0.04 ns on its combinational path from `item_write_i` to `upset_o` (known issues). The MAC array, the weight store and input capture changed since | `make pnr` |
@@ -214,30 +214,30 @@ hour on 8 cores.
 
 Cells, flops and area in um² of the autoencoder from `make synth`, which keeps the units as
 separate modules so ABC maps one unit at a time. The small build is of this revision. The large
-build was synthesized before the weight store and the tree store shared their bank module, which
-left the small build's flops as they were and moved its cells by ABC's mapping, in units whose RTL
-did not change as well.
+build was synthesized from the revision before the tree store's group gates, whose changes to the
+shared bank module and the weight segment leave the autoencoder's logic as it was: the small
+build's flops, copies and gates are the same on both revisions.
 
 | unit | small cells | small flops | small area | large cells | large flops | large area |
 |---|---|---|---|---|---|---|
-| input capture | 1,723 | 466 | 38,370 | 5,273 | 1,360 | 113,122 |
+| input capture | 1,848 | 466 | 38,645 | 5,359 | 1,360 | 113,926 |
 | sequencer | 621 | 111 | 10,055 | 714 | 129 | 11,661 |
-| weight store | 38,708 | 6,267 | 629,325 | 501,964 | 58,827 | 7,309,780 |
-| conv layer | 9,319 | 243 | 104,371 | 85,507 | 1,282 | 796,299 |
-| dense layer | 15,963 | 631 | 195,360 | 224,507 | 2,057 | 2,015,432 |
-| framer | 1,657 | 449 | 35,069 | 2,410 | 705 | 53,709 |
-| I2C target | 3,306 | 427 | 50,290 | 4,742 | 625 | 72,271 |
+| weight store | 38,441 | 6,267 | 621,486 | 502,743 | 58,827 | 6,949,327 |
+| conv layer | 9,311 | 243 | 105,795 | 80,512 | 1,283 | 1,013,179 |
+| dense layer | 16,737 | 631 | 199,305 | 212,095 | 2,057 | 1,914,194 |
+| framer | 1,657 | 449 | 35,069 | 2,492 | 705 | 54,773 |
+| I2C target | 3,339 | 427 | 50,538 | 4,793 | 625 | 73,109 |
 | fast-command decoder | 474 | 75 | 7,441 | 474 | 75 | 7,441 |
 | reset synchronizers | 40 | 12 | 802 | 40 | 12 | 802 |
-| top level, outside the units | 5 | 0 | | 7 | 0 | |
-| total | 71,816 | 8,681 | | 825,638 | 65,072 | |
+| top level, outside the units | 5 | 0 | 67 | 7 | 0 | 85 |
+| total | 72,473 | 8,681 | | 809,229 | 65,073 | |
 
-Buffers are 17,385 of the small build's cells and 439,731 of the large build's. "After buffering"
+Buffers are 17,437 of the small build's cells and 431,201 of the large build's. "After buffering"
 is the netlist timed again after OpenROAD's `repair_design -pre_placement` has buffered the
 high-fanout nets, with wires from the library's wire-load model, an ideal clock and no hold
 repair, as the flow does before it times a placed design. Recovery and removal on the resets are
-left to layout. The conv and dense sums of the issue cycle took the large build's setup slack
-after buffering from +3.85 ns to +2.29 ns and the small build's from +7.93 ns to +6.57 ns.
+left to layout. The large build's row form made its conv layer larger in area and its dense layer
+smaller, and took its setup slack after buffering from +2.29 ns to +1.96 ns.
 
 ### Layout by unit
 
