@@ -1752,9 +1752,10 @@ Results
 -------
 
 The RTL column names three states: *first* is the classifier before any power change, *earlier*
-the RTL after the first two changes below, and *this* this revision, with the control state in
-groups and the path compare. Each was synthesized with ``make synth-classifier-small`` and ``make
-synth-classifier-large``. On this revision every flop of the copies is still in the netlist
+the RTL after the first two changes below, and *this* the RTL with the control state in groups and
+the path compare but before the tree store's group gates, whose figures are in section All changes
+together. Each was synthesized with ``make synth-classifier-small`` and ``make
+synth-classifier-large``. On that RTL every flop of the copies is still in the netlist
 (15,345 in the small build and 29,553 in the large one, in 234 copies). ``make power-classifier-small`` and ``make
 power-classifier-large`` then measured each netlist as synthesized and at the placement start. In
 every run the model matched all 1,099 decisions of the netlist, each 5 cycles after word 7, of
@@ -1872,9 +1873,10 @@ them.
      - 1.605
      - 2
 
-Both builds miss their targets on this revision. At the placement start the small build draws
-1.180 mW against 1 mW, and the large build draws 2.073 mW against 2 mW. The changes below took
-the small build down from 2.13 mW and the large build from 3.50 mW.
+Both builds miss their targets on that RTL. At the placement start the small build draws 1.180 mW
+against 1 mW, and the large build draws 2.073 mW against 2 mW. The changes below took the small
+build down from 2.13 mW and the large build from 3.50 mW, and with the tree store's group gates
+both builds meet their targets (section All changes together).
 
 The netlist as synthesized still holds the buffers that synthesis inserted (79,382 of the small
 build's 157,894 cells and 182,101 of the large build's 333,228). OpenROAD removes them before it
@@ -2400,3 +2402,115 @@ The tree store's clock power went from 0.246 to 0.065 mW, and the other units mo
 0.004 mW. The *before* figures differ from the totals above (1.839 and 1.909 mW) because the bank
 module shared by both stores changed the netlist's cell count, not its flops. The large build was
 not measured with the group gates.
+
+All changes together
+--------------------
+
+This revision holds all of the changes above together with the tree store's group gates. Both
+builds were synthesized from it with ``make synth-classifier-small`` and ``make
+synth-classifier-large`` (234 copies and 6 group gates kept in each, as the copy check counts) and
+measured with ``make power-classifier-small`` and ``make power-classifier-large``. The model
+matched all 1,099 decisions of every run. Both builds meet their targets at the placement start,
+the small one by 0.001 mW. The placement start leaves out the clock tree, which a layout adds.
+
+.. list-table:: Totals, this revision (mW)
+   :header-rows: 1
+   :widths: 12 22 12 12 12 12 12
+
+   * - Build
+     - Netlist
+     - Cells
+     - Total
+     - Clock
+     - Data
+     - Target
+   * - small
+     - placement start
+     - 87,886
+     - 0.999
+     - 0.419
+     - 0.559
+     - 1
+   * - small
+     - as synthesized
+     - 157,351
+     - 1.088
+     -
+     -
+     - 1
+   * - large
+     - placement start
+     - 166,377
+     - 1.876
+     - 0.523
+     - 1.313
+     - 2
+   * - large
+     - as synthesized
+     - 327,336
+     - @CLS_LARGE_SYNTH_MW@
+     -
+     -
+     - 2
+
+.. list-table:: Power per unit at the placement start, this revision (mW)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12
+
+   * - Unit
+     - Small total
+     - Small clock
+     - Small data
+     - Large total
+     - Large data
+   * - Tree evaluator
+     - 0.378
+     - 0.051
+     - 0.326
+     - 1.117
+     - 1.012
+   * - Link receiver
+     - 0.235
+     - 0.132
+     - 0.103
+     - 0.298
+     - 0.133
+   * - Score unit
+     - 0.107
+     - 0.041
+     - 0.066
+     - 0.158
+     - 0.096
+   * - Tree store
+     - 0.121
+     - 0.065
+     - 0.039
+     - 0.145
+     - 0.046
+   * - Register file
+     - 0.069
+     - 0.058
+     - 0.010
+     - 0.068
+     - 0.009
+   * - Decision sequencer
+     - 0.065
+     - 0.049
+     - 0.017
+     - 0.066
+     - 0.017
+   * - Reset synchronizer
+     - 0.025
+     - 0.025
+     - 0.000
+     - 0.025
+     - 0.000
+   * - Total
+     - 0.999
+     - 0.419
+     - 0.559
+     - 1.876
+     - 1.313
+
+The group gates took the tree store from 0.302 to 0.121 mW in the small build, as measured on
+their own, and the evaluator's data power is now the largest share in both builds.
