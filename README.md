@@ -165,12 +165,12 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | small, this revision: every output known from the first cycle of reset and 48 frames bit-exact. Large: passed on the earlier RTL and not run on this revision's netlist (known issues) | `make netlist-test NETLIST_X_BUILDS="small large"` |
-| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: @AE_SMALL_PLACE@ mW (7.569 mW as synthesized), met. 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: @AE_LARGE_PLACE@ mW, missed. 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
+| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.530 mW, met (7.569 mW as synthesized, measured on the revision before the tree store's group gates, whose autoencoder logic is the same). 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: @AE_LARGE_PLACE@ mW, missed. 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.17 ns. After buffering, setup +6.69 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -109.7 ns on unbuffered high-fanout nets. After buffering, setup +1.96 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | seven of eight units pass on the RTL they were laid out on: the framer on this revision's, the MAC array and input capture on the earlier RTL, the rest on release 1.0's (table below). The weight store, on the earlier RTL, is routed with no DRC violation and misses setup by 0.04 ns on its combinational path from `item_write_i` to `upset_o` (known issues). The MAC array, the weight store and input capture changed since | `make pnr` |
-| proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts | `make formal` |
+| proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts. In the `.ci/run` of this revision `latency.frames`, `latency.cover` and `store_voter.large_store` ran past their former limit of 300 s at a load average of 24, and passed when run again with the limit of 900 s | `make formal` |
 | coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
 | mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, rows 5, 28, 34 and 60 survive and are proved equivalent to the unchanged RTL with Yosys, and row 61 is waived (known issues). Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
@@ -190,7 +190,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -39.1 ns on unbuffered high-fanout nets. After buffering, setup +6.44 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
 | size | | small 157,351 cells (79,250 of them synthesis buffers), 15,608 flops, 234 triplicated copies and 6 group gates kept, 87,886 cells at the placement start. Large 327,336 cells (179,405 of them synthesis buffers), 30,016 flops, 234 copies and 6 group gates kept, 166,377 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | on the earlier RTL: 29,938 cells, routed with no DRC violation, setup +2.22 ns and hold +0.54 ns at the slow corner, setup +7.86 ns and hold +0.17 ns at the fast corner, pass. Not laid out on this revision's RTL (known issues) | `make pnr` |
-| proofs | pass | @CLS_PROOFS@ | `make formal` |
+| proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16, the state groups clocked on change taken as plain copies), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | @CLS_COV@ | `make coverage` |
 | mutants killed | 20 drawn, at most 2 waived in the table | @CLS_MUT@ | `make mutants` |
 
