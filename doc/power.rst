@@ -1484,6 +1484,23 @@ with the flow's ABC script, has 508 cells more than before, so most of the diffe
 synthesis of the whole design. It was not traced further. The large build was not synthesized at
 this step.
 
+On this revision, with the other changes of this section's neighbours (the previous raw word by
+byte and the stores' shared bank module), ``make power-small`` gives 7.530 mW at the placement
+start, of which the MAC array draws 5.157 mW. Split by part (section MAC array by part), the late
+weight copy's own share fell from 0.046 to 0.000 mW, while the phase and record lines, which now
+also drive the copy's bank multiplexer and compare, rose from 0.468 to 0.542 mW.
+
+Large build with the row form
+-----------------------------
+
+``make synth-large`` synthesized the revision before the tree store's group gates, whose changes
+to the shared bank module leave the autoencoder's logic as it was, into 809,229 cells (825,638 on
+the earlier RTL), with 390 copies kept and setup slack +1.96 ns after buffering. ``make
+power-large POWER_NETLISTS=place`` then measured its placement start, and the model checked the run
+bit for bit. The netlist as synthesized was not measured on this revision.
+
+@AE_LARGE_SECTION@
+
 MAC array by part
 =================
 
