@@ -192,7 +192,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | on the earlier RTL: 29,938 cells, routed with no DRC violation, setup +2.22 ns and hold +0.54 ns at the slow corner, setup +7.86 ns and hold +0.17 ns at the fast corner, pass. Not laid out on this revision's RTL (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16, the state groups clocked on change taken as plain copies), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | @CLS_COV@ | `make coverage` |
-| mutants killed | 20 drawn, at most 2 waived in the table | @CLS_MUT@ | `make mutants` |
+| mutants killed | 20 drawn, at most 2 waived in the table | 19 rows: 16 killed, rows 56 and 66 proved equivalent, row 43 waived (known issues). Rows 48, 49, 50, 52 and 55 left with their lines when the evaluator took the path compare, and rows 64 to 67 were drawn to replace them, all the lines the draw found. Rows 64 to 67 and the proof of row 66 ran on their own, the others in the `.ci/run` of this revision | `make mutants` |
 
 Every classifier figure above is of this revision apart from the layout. The cases
 `held_features`, `every_path`, `threshold_saturated` (both builds) and `index_past_levels` (small)
