@@ -171,7 +171,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
 | layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | seven of eight units pass on the RTL they were laid out on: the framer on this revision's, the MAC array and input capture on the earlier RTL, the rest on release 1.0's (table below). The weight store, on the earlier RTL, is routed with no DRC violation and misses setup by 0.04 ns on its combinational path from `item_write_i` to `upset_o` (known issues). The MAC array, the weight store and input capture changed since | `make pnr` |
 | proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts. In the `.ci/run` of this revision `latency.frames`, `latency.cover` and `store_voter.large_store` ran past their former limit of 300 s at a load average of 24, and passed when run again with the limit of 900 s | `make formal` |
-| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.6% of lines (666 of 697) and 97.2% of branches (244 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.4% of lines (665 of 697) and 97.6% of branches (245 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
 | mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, rows 5, 28, 34 and 60 survive and are proved equivalent to the unchanged RTL with Yosys, and row 61 is waived (known issues). Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
 ### Trigger classifier
@@ -191,7 +191,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | size | | small 157,351 cells (79,250 of them synthesis buffers), 15,608 flops, 234 triplicated copies and 6 group gates kept, 87,886 cells at the placement start. Large 327,336 cells (179,405 of them synthesis buffers), 30,016 flops, 234 copies and 6 group gates kept, 166,377 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | on the earlier RTL: 29,938 cells, routed with no DRC violation, setup +2.22 ns and hold +0.54 ns at the slow corner, setup +7.86 ns and hold +0.17 ns at the fast corner, pass. Not laid out on this revision's RTL (known issues) | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16, the state groups clocked on change taken as plain copies), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
-| coverage | 90% lines, 90% branches, every point hit | @CLS_COV@ | `make coverage` |
+| coverage | 90% lines, 90% branches, every point hit | 96.9% of lines (463 of 478) and 94.0% of branches (126 of 134). All 38 cover points are hit | `make coverage` |
 | mutants killed | 20 drawn, at most 2 waived in the table | 19 rows: 16 killed, rows 56 and 66 proved equivalent, row 43 waived (known issues). Rows 48, 49, 50, 52 and 55 left with their lines when the evaluator took the path compare, and rows 64 to 67 were drawn to replace them, all the lines the draw found. Rows 64 to 67 and the proof of row 66 ran on their own, the others in the `.ci/run` of this revision | `make mutants` |
 
 Every classifier figure above is of this revision apart from the layout. The cases
@@ -201,14 +201,22 @@ on all four of its paths.
 
 ### CI
 
-`.ci/run` passed on the revision before the classifier's control groups and path compare in 2,239 s on 8 cores, and was not run again since. `make ci` runs the proofs first with
-the job slots to themselves (formal, 239 s), then lint (137 s), elaboration (81 s), the mutants
-(1,674 s) and the tests (1,993 s) side by side in one make of 8 jobs, and coverage (7 s) once the
-tests are done. Two large power runs and a large netlist build shared the machine, at a load of 8
-to 14. The test step holds 160 runs of the autoencoder's list (140 top-level runs of its cases in
-their builds and 20 unit test runs of both blocks) and 52 classifier runs, the formal step 83 runs,
-and the mutant step 50 rows (43 killed, 5 proved equivalent, 2 waived). The aim is about half an
-hour on 8 cores.
+`make ci` runs the proofs first with the job slots to themselves, then lint, elaboration, the
+mutants and the tests side by side in one make of 8 jobs, and coverage once the tests are done. The
+test step holds 168 runs of the autoencoder's list (146 top-level runs of its cases in their builds
+and 22 unit test runs of both blocks) and 59 classifier runs, the formal step 83 runs, and the
+mutant step 45 rows and the proofs of its equivalent rows.
+
+`.ci/run` ran on this revision's RTL and tests, before the longer proof limits and the classifier's
+mutant rows 64 to 67, in 4,789 s on 8 cores, at a load average of 15 to 26 from a large synthesis,
+power and netlist runs and three layouts. Every step passed but formal (1,066 s), where
+`latency.frames`, `latency.cover` and `store_voter.large_store` ran past their limit of 300 s. All
+three passed when run again with the limit of 900 s, and rows 64 to 67 were run on their own. The
+test step took 3,717 s and the mutants 3,285 s. On an otherwise idle machine the run was not timed,
+and a run on 2 cores (`taskset`) was started and stopped, because it could not have finished in the
+time left. Summed from the CPU time of each step, measured under load, about 25 minutes on 8 cores
+and about an hour on 2 cores are expected, against the aim of about half an hour on 8 cores. The
+earlier RTL's run took 2,239 s beside two large power runs.
 
 ### Synthesis by unit
 
