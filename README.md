@@ -315,5 +315,5 @@ the power ring's via stacks.
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. Bytes 2 and 3 of the classifier's `TRIGGERS` and byte 3 of its `FRAMES` are never non-zero in CI. |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
 | The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
-| `.ci/run` took 2,239 s on 8 cores beside two large power runs, over the aim of about half an hour. | It was not timed on an idle machine or on 2 cores. The mutant and test steps set its length, and within the tests the builds of the two large testbenches and the small build's standard-mode bank load. |
+| `.ci/run` was not timed on an idle machine or on 2 cores. | On this revision it took 4,789 s on 8 cores at a load average of 15 to 26, and the proofs that ran past their limits there were given 900 s. The expected 25 minutes on 8 cores and an hour on 2 are sums of CPU time, not timed runs (section CI). The test and mutant steps set its length: within the tests the builds of the large testbenches and the small build's standard-mode bank load, within the mutants the classifier's register-map and tree-store rows. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
