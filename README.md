@@ -182,8 +182,8 @@ an 8-core machine with other work at a load of 3 to 35.
 | throughput | one frame every 8 cycles, none lost | back-to-back frames at full rate, every frame decided | `make test-classifier` (case `back_to_back`) |
 | accuracy | every decision field bit-exact to the model | every field of every cycle matches the NumPy model in every case, both builds | `make test-classifier` |
 | upset tolerance, RTL | no wrong decision, every flip corrected within 64 cycles | one flip every 200 cycles into every protected group, 144 flips in shower traffic with an autoencoder swap (small build), and random and directed flips in both builds: every decision matches, `UPSETS` counts every flip, and every flip is corrected within its bound (one cycle in a register, 32 cycles in a tree copy) | `make test-classifier` (cases `upset_injection`, `random_mix_upsets`, `flips_in_flight`, `upset_last_word`) |
-| upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 234 copies found, as many as the RTL has, and six group gates, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large: @CLS_NET_LARGE@ | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
-| start from X, netlist | every control output known after reset | @CLS_X@ | `make netlist-test` (case `random_mix`) |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 234 copies found, as many as the RTL has, and six group gates, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large, this revision: 234 copies, as many as the RTL has, and six group gates, 159 flips (80 register, 79 tree item), 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
+| start from X, netlist | every control output known after reset | both builds on this revision: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact in the small build and 1,663 in the large one | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
 | power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 0.999 mW (1.088 mW as synthesized), met by 0.001 mW. Large: 1.876 mW (@CLS_LARGE_SYNTH@ as synthesized), met. 1.839 mW and 3.175 mW on the earlier RTL | `make power-classifier-small`, `make power-classifier-large` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.68 ns. After buffering, setup +7.21 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
