@@ -2465,7 +2465,7 @@ the small one by 0.001 mW. The placement start leaves out the clock tree, which 
    * - large
      - as synthesized
      - 327,336
-     - @CLS_LARGE_SYNTH_MW@
+     - 2.197
      -
      -
      - 2

@@ -185,7 +185,7 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 234 copies found, as many as the RTL has, and six group gates, 159 flips (80 register, 79 tree item) into every kind of protected group, 3,400 decisions bit-exact, worst correction 1 cycle in a register and 32 in a tree copy, `UPSETS` as the model reads it. Large, this revision: 234 copies, as many as the RTL has, and six group gates, 159 flips (80 register, 79 tree item), 3,400 decisions bit-exact, the same worst corrections | `make netlist-test` (case `random_mix_upsets` replayed in Icarus) |
 | start from X, netlist | every control output known after reset | both builds on this revision: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact in the small build and 1,663 in the large one | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
-| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 0.999 mW (1.088 mW as synthesized), met by 0.001 mW. Large: 1.876 mW (@CLS_LARGE_SYNTH@ as synthesized), met. 1.839 mW and 3.175 mW on the earlier RTL | `make power-classifier-small`, `make power-classifier-large` |
+| power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 0.999 mW (1.088 mW as synthesized), met by 0.001 mW. Large: 1.876 mW (2.197 mW as synthesized), met. 1.839 mW and 3.175 mW on the earlier RTL | `make power-classifier-small`, `make power-classifier-large` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.68 ns. After buffering, setup +7.21 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -39.1 ns on unbuffered high-fanout nets. After buffering, setup +6.44 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
 | size | | small 157,351 cells (79,250 of them synthesis buffers), 15,608 flops, 234 triplicated copies and 6 group gates kept, 87,886 cells at the placement start. Large 327,336 cells (179,405 of them synthesis buffers), 30,016 flops, 234 copies and 6 group gates kept, 166,377 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
