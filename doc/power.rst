@@ -1001,12 +1001,12 @@ taken.
 The held activations took the MAC array from 35.51 to 29.89 mW. The flops outside the copies
 still draw 12.69 mW, most of it clock power in the MAC array's pipeline, and the issue-cycle sums
 remove 1,187 of the large build's flops (``make synth-large``: 65,072 flops against 66,259).
-Section Large build on this revision gives the large build with them.
+Section Large build with the issue-cycle sums gives the large build with them.
 
-Large build on this revision
-============================
+Large build with the issue-cycle sums
+=====================================
 
-``make power-large`` was run on this revision, with the sums in the issue cycle, on the netlist of
+``make power-large`` was run on the earlier RTL, with the sums in the issue cycle, on the netlist of
 ``make synth-large`` (825,638 cells as synthesized). For the placement start OpenROAD removed
 439,138 buffers, and ``repair_design`` inserted 39,458 on 27,214 nets, which left 426,131 cells.
 The model checked both runs bit for bit over 1,100 frames, and the 1,098 frames with a good lane
@@ -1023,7 +1023,7 @@ placement start. The placement start has 399,507 cells fewer and draws 11.511 mW
 while the clock power is 8.963 mW in both netlists. As synthesized the MAC array draws 35.916 mW
 and the weight store 1.516 mW.
 
-.. list-table:: Totals, large build, this revision (mW)
+.. list-table:: Totals, large build, with the issue-cycle sums (mW)
    :header-rows: 1
    :widths: 22 22 12 11 11 11 11
 
@@ -1049,7 +1049,7 @@ and the weight store 1.516 mW.
      - 32.327
      - 25
 
-.. list-table:: Power per unit, large build, placement start, this revision (mW)
+.. list-table:: Power per unit, large build, placement start, with the issue-cycle sums (mW)
    :header-rows: 1
    :widths: 24 10 10 10 10
 
@@ -1104,7 +1104,7 @@ and the weight store 1.516 mW.
      - 8.963
      - 20.874
 
-.. list-table:: Power per cell class, large build, placement start, this revision (mW)
+.. list-table:: Power per cell class, large build, placement start, with the issue-cycle sums (mW)
    :header-rows: 1
    :widths: 24 10 10 10 10
 
@@ -1499,13 +1499,89 @@ the earlier RTL), with 390 copies kept and setup slack +1.96 ns after buffering.
 power-large POWER_NETLISTS=place`` then measured its placement start, and the model checked the run
 bit for bit. The netlist as synthesized was not measured on this revision.
 
-@AE_LARGE_SECTION@
+The large build draws 26.254 mW at the placement start and misses its target of 25 mW by 1.254 mW.
+The placement start has 418,783 cells. The model checked the run over 1,100 frames, and the 1,098
+frames with a good lane had a latency of 40 cycles. Every net but ``clk_i`` took its activity from
+the run (418,890 of 418,891). The changes of this revision saved 3.672 mW against the earlier RTL,
+3.297 mW of it in the MAC array and 0.390 mW in input capture, where the estimates had been about
+2.5 mW and 0.46 mW.
+
+.. list-table:: Power per unit at the placement start, large build, earlier RTL and this revision (mW)
+   :header-rows: 1
+   :widths: 26 12 12 12 12 12
+
+   * - Unit
+     - Earlier total
+     - Total
+     - Clock
+     - Data
+     - Cells
+   * - MAC array
+     - 25.594
+     - 22.297
+     - 5.647
+     - 16.625
+     - 155,059
+   * - Input capture
+     - 2.390
+     - 2.000
+     - 1.272
+     - 0.727
+     - 5,510
+   * - Output framer
+     - 0.728
+     - 0.743
+     - 0.335
+     - 0.407
+     - 3,167
+   * - Sequencer
+     - 0.519
+     - 0.520
+     - 0.467
+     - 0.053
+     - 588
+   * - Weight store
+     - 0.376
+     - 0.374
+     - 0.263
+     - 0.051
+     - 249,164
+   * - Fast-command decoder
+     - 0.246
+     - 0.246
+     - 0.143
+     - 0.103
+     - 452
+   * - Reset synchronizers
+     - 0.050
+     - 0.050
+     - 0.050
+     - 0.000
+     - 32
+   * - I2C target
+     - 0.024
+     - 0.024
+     - 0.023
+     - 0.000
+     - 4,811
+   * - Total
+     - 29.926
+     - 26.254
+     - 8.200
+     - 17.967
+     - 418,783
+
+The MAC array's data power is still most of the rest. The small build's split (section MAC array
+by part) puts the held row sums, the accumulators and rotation, the phase and record lines and the
+weight multiplexers beside the multipliers, and those parts do not change with the row form.
+Removing the held row-sum stage changes the schedule and a bank select per layer changes the
+control distribution, so each needs a review before it is built.
 
 MAC array by part
 =================
 
 The MAC array draws 25.594 mW of the large build's 29.926 mW at the placement start (section Large
-build on this revision), so its cells are split further into the parts of its data path and
+build with the issue-cycle sums), so its cells are split further into the parts of its data path and
 control. ``make power-large`` and ``make power-small`` write the power of every cell of the
 placement start to ``instances.txt``, with each cell's clock part found as for the units, and
 ``dv/power/mac_split.py`` sums the cells of the MAC array per part into ``mac_split.txt``, both in
