@@ -1571,9 +1571,119 @@ the run (418,890 of 418,891). The changes of this revision saved 3.672 mW agains
      - 17.967
      - 418,783
 
-The MAC array's data power is still most of the rest. The small build's split (section MAC array
-by part) puts the held row sums, the accumulators and rotation, the phase and record lines and the
-weight multiplexers beside the multipliers, and those parts do not change with the row form.
+The MAC array's data power is still most of the rest. Split by part as in section MAC array by
+part, it is spread over the whole array. In the row form a pick of one activation counts as a
+multiplier and the sum of a row's picks as a tree, by the rule of that section, so the multiplier
+and tree parts are not comparable one by one with the earlier RTL's.
+
+.. list-table:: MAC array by part, large build, placement start, this revision (mW)
+   :header-rows: 1
+   :widths: 34 13 13 13 13
+
+   * - Part
+     - Cells
+     - Total
+     - Clock
+     - Data
+   * - Conv weight row select
+     - 3,966
+     - 1.655
+     - 0.000
+     - 1.654
+   * - Conv multipliers
+     - 22,747
+     - 1.458
+     - 0.000
+     - 1.455
+   * - Conv trees
+     - 13,568
+     - 1.721
+     - 0.000
+     - 1.719
+   * - Conv sums and requantization
+     - 2,645
+     - 1.483
+     - 1.027
+     - 0.456
+   * - Activation registers
+     - 3,250
+     - 0.664
+     - 0.370
+     - 0.293
+   * - Dense weight multiplexers
+     - 23,588
+     - 2.763
+     - 0.000
+     - 2.760
+   * - Dense multipliers
+     - 29,012
+     - 1.213
+     - 0.000
+     - 1.210
+   * - Dense row trees
+     - 35,483
+     - 2.942
+     - 0.000
+     - 2.937
+   * - Held row sums
+     - 856
+     - 2.747
+     - 1.937
+     - 0.810
+   * - Accumulators and rotation
+     - 5,180
+     - 2.341
+     - 1.105
+     - 1.236
+   * - Late weight copy
+     - 2,592
+     - 0.001
+     - 0.000
+     - 0.000
+   * - Latent shift copy
+     - 102
+     - 0.003
+     - 0.002
+     - 0.000
+   * - Latent requantization
+     - 3,303
+     - 0.460
+     - 0.060
+     - 0.399
+   * - Phase and record lines
+     - 5,629
+     - 1.894
+     - 0.351
+     - 1.541
+   * - Control copies
+     - 1,427
+     - 0.530
+     - 0.387
+     - 0.142
+   * - Clock gates
+     - 1,283
+     - 0.422
+     - 0.408
+     - 0.013
+   * - Reset buffers
+     - 428
+     - 0.000
+     - 0.000
+     - 0.000
+   * - Unattributed
+     - 0
+     - 0.000
+     - 0.000
+     - 0.000
+   * - Total
+     - 155,059
+     - 22.297
+     - 5.647
+     - 16.625
+
+The weight multiplexers and the dense trees draw about 2.8 mW each, the held row sums 2.7 mW (1.9
+mW of it clock power) and the accumulators 2.3 mW. The held row sums, the accumulators, the phase
+and record lines and the weight multiplexers do not change with the row form.
 Removing the held row-sum stage changes the schedule and a bank select per layer changes the
 control distribution, so each needs a review before it is built.
 
