@@ -1841,8 +1841,8 @@ Clock gates
      - 1.597
      - 3.490
 
-In the small build (``make power-small``) the MAC array draws 5.090 mW, and every cell is
-attributed. The conv multipliers are its largest part (0.911 mW). Each of the 15 that are built
+In the small build on the earlier RTL (``make power-small``) the MAC array draws 5.090 mW, and
+every cell is attributed. The conv multipliers are its largest part (0.911 mW). Each of the 15 that are built
 reads one of two channels in alternate cycles and takes the next filter's weight every second
 cycle, so both of its operands move. The dense side draws 2.414 mW, most of it in the accumulators
 (0.794 mW) and the held row sums (0.702 mW, 0.504 mW of it clock power), while its multipliers draw
@@ -1861,6 +1861,7 @@ does it see a weight. A weight sign change is counted over the pairs of consecut
 the same multiplier is live in both, and set bits over the live cycles. The small build's figures
 are from ``make power-small``. The large build's were taken with the same script from the RTL run
 of ``power_shower`` in ``make test``, whose frames start in the same cycles as in the netlist run.
+On this revision ``make power-large`` wrote the same figures from its own netlist run.
 
 .. list-table:: Operands of the multipliers, cycles 400 to 8,399
    :header-rows: 1
