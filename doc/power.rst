@@ -1736,7 +1736,7 @@ Clock gates
    The gate cells of the pipeline groups and the logic that builds their conditions from live and
    nonzero flags.
 
-.. list-table:: MAC array by part, small build, placement start (mW)
+.. list-table:: MAC array by part, small build, placement start, earlier RTL (mW)
    :header-rows: 1
    :widths: 34 13 13 13 13
 
