@@ -301,10 +301,12 @@ the power ring's via stacks.
 | Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout at 4 trees, on the earlier RTL, repairs it to +0.17 ns. |
 | Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +1.96 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
+| The large autoencoder's netlist upset and start-from-X runs were not repeated on this revision. | Both passed on the earlier RTL's netlist. The large netlist of this revision was synthesized and its power measured, but its upset replay and X start, each hours of Icarus time, did not fit in the time of the run. The small build's and both classifier builds' netlist runs pass on this revision. |
+| The split of the MAC array's power by part relies on net names of the top. | `dv/power/mac_split.py` finds the operands, weights and activations by the nets `bank`, `operand` and `u_mac_array.conv_activation`. If they were renamed, multipliers and trees would be counted as weight multiplexers without showing up as unattributed. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
 | `make synth` takes over an hour for the large autoencoder and `make power` about an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 80 minutes at a load of 15 to 25, and 2 hours 23 minutes on the earlier RTL at a load near 30. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 426,000 to 826,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
-| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both pass on this revision, run one by one with `BAE_COVERAGE=0`. |
+| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both passed on the earlier RTL, run one by one with `BAE_COVERAGE=0`, and were not run on this revision. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask`, `bank_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is checked by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks, every line of an assertion macro and the functions that only assertions call, and the row was kept as drawn. |
