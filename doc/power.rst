@@ -1576,113 +1576,138 @@ part, it is spread over the whole array. In the row form a pick of one activatio
 multiplier and the sum of a row's picks as a tree, by the rule of that section, so the multiplier
 and tree parts are not comparable one by one with the earlier RTL's.
 
-.. list-table:: MAC array by part, large build, placement start, this revision (mW)
+.. list-table:: MAC array by part, large build, placement start (mW)
    :header-rows: 1
-   :widths: 34 13 13 13 13
+   :widths: 30 12 12 12 12 12
 
    * - Part
+     - Earlier RTL
      - Cells
      - Total
      - Clock
      - Data
    * - Conv weight row select
+     - 1.581
      - 3,966
      - 1.655
      - 0.000
      - 1.654
    * - Conv multipliers
+     - 3.135
      - 22,747
      - 1.458
      - 0.000
      - 1.455
    * - Conv trees
+     - 1.113
      - 13,568
      - 1.721
      - 0.000
      - 1.719
    * - Conv sums and requantization
+     - 1.508
      - 2,645
      - 1.483
      - 1.027
      - 0.456
    * - Activation registers
+     - 0.629
      - 3,250
      - 0.664
      - 0.370
      - 0.293
    * - Dense weight multiplexers
+     - 3.253
      - 23,588
      - 2.763
      - 0.000
      - 2.760
    * - Dense multipliers
+     - 3.518
      - 29,012
      - 1.213
      - 0.000
      - 1.210
    * - Dense row trees
+     - 2.053
      - 35,483
      - 2.942
      - 0.000
      - 2.937
    * - Held row sums
+     - 2.746
      - 856
      - 2.747
      - 1.937
      - 0.810
    * - Accumulators and rotation
+     - 2.354
      - 5,180
      - 2.341
      - 1.105
      - 1.236
    * - Late weight copy
+     - 0.562
      - 2,592
      - 0.001
      - 0.000
      - 0.000
    * - Latent shift copy
+     - 0.003
      - 102
      - 0.003
      - 0.002
      - 0.000
    * - Latent requantization
+     - 0.457
      - 3,303
      - 0.460
      - 0.060
      - 0.399
    * - Phase and record lines
+     - 1.696
      - 5,629
      - 1.894
      - 0.351
      - 1.541
    * - Control copies
+     - 0.527
      - 1,427
      - 0.530
      - 0.387
      - 0.142
    * - Clock gates
+     - 0.457
      - 1,283
      - 0.422
      - 0.408
      - 0.013
    * - Reset buffers
+     - 0.000
      - 428
      - 0.000
      - 0.000
      - 0.000
    * - Unattributed
+     - 0.000
      - 0
      - 0.000
      - 0.000
      - 0.000
    * - Total
+     - 25.594
      - 155,059
      - 22.297
      - 5.647
      - 16.625
 
-The weight multiplexers and the dense trees draw about 2.8 mW each, the held row sums 2.7 mW (1.9
-mW of it clock power) and the accumulators 2.3 mW. The held row sums, the accumulators, the phase
+The column *Earlier RTL* is the total of each part on the earlier RTL, from the same script on the
+netlist of that RTL's ``make synth-large`` and its own ``make power-large POWER_NETLISTS=place``
+run (29.926 mW, as before). The multipliers and trees of both layers went from 9.819 to 7.334 mW
+together, the late weight copy from 0.562 to 0.001 mW and the dense weight multiplexers from 3.253
+to 2.763 mW, while the conv weight row select and the phase and record lines rose a little. The weight multiplexers and the dense trees now
+draw about 2.8 mW each, the held row sums 2.7 mW (1.9 mW of it clock power) and the accumulators
+2.3 mW. The held row sums, the accumulators, the phase
 and record lines and the weight multiplexers do not change with the row form.
 Removing the held row-sum stage changes the schedule and a bank select per layer changes the
 control distribution, so each needs a review before it is built.
