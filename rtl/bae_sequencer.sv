@@ -198,7 +198,8 @@ module bae_sequencer
     drift_seen_d = drift_seen_q;
 
     for (int l = 0; l < LANES; l++) begin
-      drift[l] = lane_live[l] && (lane_status_i[l].word == (deskew[l] ? PHASE_W'(0) : PHASE_W'(1)));
+      drift[l] = lane_status_i[l].locked
+                 && (lane_status_i[l].word == (deskew[l] ? PHASE_W'(0) : PHASE_W'(1)));
 
       if (phase_load) begin
         deskew_d[l] = lane_live[l] && (lane_status_i[l].word == PHASE_W'(1));
