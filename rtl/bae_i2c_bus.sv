@@ -24,7 +24,7 @@ module bae_i2c_bus
     output logic                  upset_o
 );
 
-  localparam int unsigned FILTER_SAMPLES = 4;
+  localparam int unsigned FILTER_SAMPLES = 5;
   localparam int unsigned FILTER_COUNT_W = $clog2(FILTER_SAMPLES);
   localparam int unsigned EDGE_DELAY = 8;
   localparam int unsigned BIT_COUNT_W = 4;
