@@ -37,9 +37,9 @@ if {[lsearch -exact $chip_reset_designs [current_design]] >= 0} {
   set unit_reset_ports [get_ports -quiet {rst_ni rst_cfg_ni core_rst_ni}]
 }
 
-# The link serializer captures the output words on the same clock edge. The
-# maximum leaves a quarter of the period for its wire and setup, and the
-# minimum covers its hold time of up to 0.1 ns with no credit for the wire.
+# The link nets run from the framer to the link serializer and to the trigger
+# classifier's tap, so they get one budget, set by the tap below, which is the
+# tighter of the two receivers.
 set link_ports [get_ports -quiet {link_word_o* link_sof_o link_valid_o}]
 
 # The SDA pull-down drives the pad, and the bus is far slower than the
@@ -47,13 +47,19 @@ set link_ports [get_ports -quiet {link_word_o* link_sof_o link_valid_o}]
 # hold time.
 set sda_ports [get_ports -quiet sda_oe_o]
 
-# The trigger classifier taps the link on the same chip. The framer drives
-# link_word_o from its output register through the word select, and its own
-# layout shows 4.26 ns from the clock edge at the slow corner, clock tree
-# included, and 0.62 ns at the fast corner. We take 5.0 ns, which leaves
-# 0.7 ns for the wire between the blocks, and a fast clock-to-output with no
-# wire as minimum.
+# The trigger classifier taps the link on the same chip and sees the link
+# nets 5.0 ns after the clock edge at the latest and 0.3 ns at the earliest.
+# The framer must therefore settle its link ports by 4.3 ns, which leaves
+# 0.7 ns for the wire between the blocks, and hold them until 0.3 ns with no
+# credit for the wire. The link serializer needs less (settled 4 ns before
+# the next edge, held 0.1 ns). The blocks are laid out apart, so the framer
+# also drives a load for both receivers' pins and the wire to them.
 set tap_ports [get_ports -quiet {link_word_i* link_sof_i link_valid_i}]
+set tap_max 5.0
+set tap_min 0.3
+set tap_wire 0.7
+set link_settle [expr {$tap_max - $tap_wire}]
+set link_load 0.05
 
 # The decision goes to logic on the same chip that is not timed with the
 # classifier. The maximum leaves that logic 30% of the period, and the minimum
@@ -76,7 +82,13 @@ bae_delay set_input_delay [concat $i2c_ports $reset_ports] 5.0 0.3
 # corner, so we take 1.0 ns and 0.3 ns. The reset tree inside the unit is
 # then timed by the recovery and removal checks of its own layout.
 bae_delay set_input_delay $unit_reset_ports 1.0 0.3
-bae_delay set_output_delay $link_ports 4.0 -0.1
+
+# Output delays count the clock uncertainty against the framer, as setup
+# and hold checks apply it at the port
+bae_delay set_output_delay $link_ports [expr {$clk_period - 0.3 - $link_settle}] [expr {0.1 - $tap_min}]
+if {[llength $link_ports] > 0} {
+  set_load $link_load $link_ports
+}
 bae_delay set_output_delay $sda_ports 5.0 0.0
 
 # Unit ports
@@ -112,7 +124,7 @@ bae_delay set_input_delay $readback_inputs 2.8 $unit_min
 bae_delay set_output_delay $readback_outputs 1.6 0.0
 
 # Classifier ports
-bae_delay set_input_delay $tap_ports 5.0 0.3
+bae_delay set_input_delay $tap_ports $tap_max $tap_min
 bae_delay set_output_delay $decision_ports $unit_max -0.1
 
 set chip_inputs [concat $lane_ports $i2c_ports $reset_ports $unit_reset_ports $readback_inputs \
