@@ -47,7 +47,7 @@ RESET_SYNCHRONIZERS = ("u_cfg_reset.", "u_core_reset.")
 SEQUENCER_STATE = "u_sequencer.u_state"
 
 # I2C
-FILTER_SAMPLES = 4
+FILTER_SAMPLES = 5
 SYNC_STAGES = 2
 CONDITION_DELAY = 8
 ID_VALUE = 0xBA

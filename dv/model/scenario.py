@@ -29,8 +29,8 @@ START_SETUP = 17
 STOP_SETUP = 17
 BUS_FREE = 32
 
-# A pin change in cycle x reaches the target's filtered level in cycle x + 6
-FILTER_DELAY = 6
+# A pin change in cycle x reaches the target's filtered level in cycle x + 7
+FILTER_DELAY = 7
 BYTE_BITS = 9
 
 # The injector's list of protected copies, generated when the testbench is

@@ -17,7 +17,7 @@ module bae_i2c_target_tb;
   localparam int unsigned SHIFT_BITS = 5;
 
   // Commit and fetch happen this many cycles after SCL falls at the pin
-  localparam longint PIN_TO_FILTER = 6;
+  localparam longint PIN_TO_FILTER = 7;
 
   import "DPI-C" function int bae_header_value(input string name);
   import "DPI-C" function int bae_header_lane(
