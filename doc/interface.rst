@@ -243,11 +243,11 @@ arrive one cycle apart. Each lane can delay its aligned words by one more cycle,
 or 1. A lane with deskew 1 presents the aligned word of the previous cycle.
 
 At the marker that enters RUN and at a re-phase, every lane that takes part in the timing and holds
-word 1 in that cycle gets deskew 1, and every other lane gets deskew 0, effective in that cycle. In
-RUN, at each phase 0, a locked lane, enabled or not, that holds word 1 with deskew 0 (one word early), or word 0 with deskew 1
+word 1 in that cycle gets deskew 1, and every other lane gets deskew 0, effective in that cycle.
+The off rule counts from the next phase 0. In RUN, at each phase 0, a locked lane, enabled or not, that holds word 1 with deskew 0 (one word early), or word 0 with deskew 1
 (one word late), is off. A lane that is off at two consecutive phase 0s changes its deskew, and the
 new deskew takes effect at the second of those phase 0s. A lane further away than one word is
-misaligned. It is never good and never moves the phase.
+misaligned. It is never good and never moves the phase. A lane keeps its deskew when it loses lock.
 
 Because the marker always follows the latest lane, the latency counts from the true last input
 word. When the latest lane is disabled or loses lock, the remaining lanes, at deskew 1, make
@@ -257,8 +257,8 @@ clears their deskews, so the latency returns to 40 cycles.
 Good lanes and lane errors
 --------------------------
 
-A lane is good for a frame when its enable bit was 1 at the frame's phase 0, it was locked in all
-eight cycles of the slot, and its header after deskew was ``1010`` at phase 0 and ``0101`` at
+A lane is good for a frame when its enable bit was 1 at the frame's phase 0, it was LOCKED in all
+eight cycles of the slot (its own state, at either deskew), and its header after deskew was ``1010`` at phase 0 and ``0101`` at
 phases 1 to 7. The 16 channels of a lane that is not good are replaced by zero for that frame. If
 the lane was enabled at the frame's phase 0, the frame carries the lane-error flag, the lane's error
 counter advances by one and the lane-error sticky flag is set. A disabled lane is zeroed silently.
@@ -301,9 +301,14 @@ Let *T* be the cycle in which the latest lane's last raw word of a frame is at t
 the raw word that holds bit 0 of aligned word 7. Then phase 0 of the frame is cycle *T* - 5,
 word 7 is in the aligned register in cycle *T* + 2, and the first output word of the frame is in
 cycle *T* + 40. The latency is 40 cycles at every bit offset, with and without deskew, and after a
-RESYNC, a re-phase or a RESET. A frame in which the latest lane is not good while every good lane
-sits at deskew 1 is counted from the phase 0 the sequencer keeps until its re-phase, so it leaves
-41 cycles after the last word of the lanes that remain (see Deskew).
+RESYNC, a re-phase or a RESET.
+
+One case is 41 cycles. When the latest lane is disabled or loses lock while every remaining good
+lane sits at deskew 1, the sequencer keeps the old phase 0 until its re-phase (see Deskew). A frame
+in which the latest lane is not good and every good lane is at deskew 1 therefore leaves in cycle
+*T* + 41, where *T* is the cycle of the last raw word of the lanes that remain. The frame is
+otherwise complete and correct. This misses the latency of 40 cycles that the block is meant to
+hold at sustained full rate.
 
 Arithmetic
 ==========
@@ -486,8 +491,8 @@ one bit of a command. A decoder that has slipped therefore sees only invalid wor
 Word alignment
 --------------
 
-After reset the decoder hunts at each of the eight bit offsets in turn for IDLE. It locks after
-four consecutive IDLE words at one offset. While locked, IDLE is ignored, RESET, RESYNC and
+While it hunts, the decoder compares the last eight bits with IDLE in every cycle, so it locks with
+the last bit of the fourth consecutive IDLE word at one offset. While locked, IDLE is ignored, RESET, RESYNC and
 FRAME_ZERO act, and any other word is invalid: it advances the fast-command error counter and sets
 the fast-command sticky flag. Eight consecutive invalid words drop the lock, and the decoder hunts
 again. Words seen while not locked never act and are not counted.
@@ -618,7 +623,7 @@ them and to read-only registers are acknowledged and ignored. Bits not listed re
      - RO
      - ``0x00``
      - Bit 0 active bank. Bit 1 swap pending. Bit 2 sequencer in RUN. Bit 3 fast-command decoder
-       locked.
+       locked. Bits 0 to 2 show the state of the cycle in which the byte is fetched.
    * - ``0x0012``
      - ``STICKY``
      - W1C
