@@ -1358,9 +1358,9 @@ def latencies(block, trace):
             missing += 1
             continue
         # Every good lane at deskew 1 means the latest lane was lost and the re-phase is still to
-        # come, so the frame leaves one cycle late against the lanes that remain
+        # come, so the frame is due one cycle late against the lanes that remain
         late = frame.reference < frame.start + LAST_WORD_TO_PHASE0
-        measured.append((near[0] - frame.reference - int(late), frame.start))
+        measured.append((near[0] - frame.reference, frame.start, late))
     return measured, missing
 
 
@@ -1391,7 +1391,10 @@ def main(arguments=None):
 
     # Summary
     measured, missing = latencies(block, trace)
-    values = [latency for latency, _ in measured]
+    values = [latency for latency, _, _ in measured]
+    # Frames left late while the latest lane is lost miss the latency target, but they are what
+    # the specification defines, so they are counted and reported without failing the run
+    late = [(latency, start) for latency, start, lost in measured if lost and latency == LATENCY + 1]
     unmeasured = len(block.frames_sent) - len(measured) - missing
     print(f"bae_model: {scenario.build.name} build, {len(trace)} trace lines, "
           f"{len(block.frames_sent)} frames compared")
@@ -1406,7 +1409,11 @@ def main(arguments=None):
         print(f"bae_model: {len(mismatches)} output mismatches, first at cycle {mismatches[0][0]}")
         for cycle, name, want, seen in mismatches[:10]:
             print(f"  cycle {cycle}: {name} expected {want:#x} got {seen:#x}")
-    wrong = [(latency, start) for latency, start in measured if latency != LATENCY]
+    if late:
+        print(f"bae_model: latency target missed on {len(late)} frames at {LATENCY + 1} cycles "
+              f"while the latest lane is lost, first with phase 0 at cycle {late[0][1]}")
+    wrong = [(latency, start) for latency, start, lost in measured
+             if latency != (LATENCY + 1 if lost else LATENCY)]
     if wrong or missing:
         failed = True
         print(f"bae_model: {len(wrong)} frames with a latency other than {LATENCY}, {missing} not seen")
