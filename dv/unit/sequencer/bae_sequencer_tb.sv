@@ -240,7 +240,7 @@ module bae_sequencer_tb;
       end else if (!model_run || fcmd.resync) begin
         model_drift_count[l] = 0;
       end else if (model_phase == 0) begin
-        off = live[l] && now_word[l] == (model_deskew[l] ? 0 : 1);
+        off = now_locked[l] && now_word[l] == (model_deskew[l] ? 0 : 1);
         if (!off) begin
           model_drift_count[l] = 0;
         end else if (model_drift_count[l] == 1) begin
@@ -697,6 +697,38 @@ module bae_sequencer_tb;
                 "stays on the remaining lanes");
   endtask
 
+  // A locked lane that is disabled is corrected as well
+  task automatic test_disabled_deskew();
+    int start;
+    if (LANES < 2) return;
+    $display("test: deskew of a disabled lane");
+    reset_both();
+    start = cycle + 4;
+    lanes_aligned(start);
+    steps(20);
+
+    // last lane disabled, then one word early
+    enable_next[LAST_LANE] = 0;
+    to_lane_start(0);
+    steps(3);
+    lane_start[LAST_LANE] = start - 1;
+    to_lane_start(0);
+    expect_true(deskew[LAST_LANE] == 0 && seq.phase == 0, "first early phase 0, lane disabled");
+    steps(8);
+    expect_true(deskew[LAST_LANE] == 1 && seq.phase == 0,
+                "disabled lane's deskew flips at the second phase 0");
+
+    // enabled again, it is in line and leaves the phase alone
+    steps(3);
+    enable_next[LAST_LANE] = 1;
+    repeat (24) begin
+      step();
+      expect_true(!rephase && seq.phase == PHASE_W'(phase_at(start, cycle)),
+                  "re-enabled lane keeps the phase");
+    end
+    expect_true(deskew[LAST_LANE] == 1, "re-enabled lane keeps deskew 1");
+  endtask
+
   // Bank swap timing and banks in use
   task automatic test_swap();
     int start;
@@ -931,6 +963,7 @@ module bae_sequencer_tb;
     test_miss_and_rephase();
     test_recovery();
     test_deskew_adjust();
+    test_disabled_deskew();
     test_swap();
     test_commands();
     test_upsets();
