@@ -535,9 +535,16 @@ Bus
 The target supports standard mode, Fast mode and Fast-mode Plus, with 7-bit addressing from
 ``i2c_address_i``. It never stretches the clock and does not answer the general call.
 
-SCL and SDA pass through a two-flop synchronizer and a glitch filter that takes a new level only
-after four consecutive equal samples. Both reset to the idle level 1. A pin level that changes in cycle *x* and then holds appears
-at the filter output in cycle *x* + 6. Pulses shorter than 4 cycles (62.5 ns) are suppressed.
+SCL and SDA each pass through a two-flop synchronizer and a glitch filter, which takes a new level
+only after five consecutive samples that differ from its present one. Both reset to the idle
+level 1. A pin level that changes in cycle *x* and then holds appears at the filter output in cycle
+*x* + 7.
+
+A pulse on either pin is always suppressed if it lasts 4 cycles (62.5 ns) or less, because it can
+span at most four clock edges. This covers the 50 ns spike suppression that the I2C-bus
+specification requires of inputs in Fast mode and Fast-mode Plus. A pulse longer than 5 cycles
+(78.1 ns) always passes, and one in between passes or not depending on where it falls against the
+clock edges.
 
 Data bits are sampled from the filtered SDA at the rising edge of the filtered SCL. START and STOP
 are detected on the filtered SDA delayed by a further 8 cycles (125 ns). A falling (START) or rising

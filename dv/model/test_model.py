@@ -163,12 +163,12 @@ class DecoderTest(unittest.TestCase):
         for cycle in range(12):
             levels.append(target.scl[-1])
             target.advance(cycle, 0 if cycle >= 2 else 1, 1, 0x2A)
-        self.assertEqual(levels.index(0), 2 + 6)
+        self.assertEqual(levels.index(0), 2 + 7)
 
     def test_i2c_glitch_is_filtered(self):
         target = model.I2cTarget(None)
         for cycle in range(16):
-            target.advance(cycle, 0 if cycle in (3, 4, 5) else 1, 1, 0x2A)
+            target.advance(cycle, 0 if cycle in (3, 4, 5, 6) else 1, 1, 0x2A)
             self.assertEqual(target.scl[-1], 1)
 
 
