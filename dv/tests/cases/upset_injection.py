@@ -35,7 +35,7 @@ BYTE_STATE = "u_i2c_target.u_bus.u_byte_state"
 REGISTER_FILE = "u_i2c_target.u_regs.u_regs"
 RESET_STAGES = ("u_cfg_reset.u_stage1", "u_cfg_reset.u_stage2", "u_core_reset.u_stage1",
                 "u_core_reset.u_stage2")
-WIDTHS = {RECORDS: 21, LINE_STATE: 23, BYTE_STATE: 32, REGISTER_FILE: {"large": 152, "small": 86}}
+WIDTHS = {RECORDS: 21, LINE_STATE: 25, BYTE_STATE: 32, REGISTER_FILE: {"large": 152, "small": 86}}
 
 
 class Schedule:
@@ -79,7 +79,12 @@ class Schedule:
 def swap(case, schedule, cycle, active):
     """Swap away from bank active, with flips at the request and around the swap."""
     build = case.build
-    commit = schedule.take(schedule.find(cycle + case.commit_delay(0), length=WORDS_PER_FRAME + 2))
+    # A commit in the cycle before phase 0 would put both SWAP_PENDING flips
+    # into one cycle, two copies at once, so the commit moves past it
+    commit = schedule.find(cycle + case.commit_delay(0), length=WORDS_PER_FRAME + 2)
+    while schedule.phase(commit + 1) == 0:
+        commit = schedule.find(commit + 1, length=WORDS_PER_FRAME + 2)
+    schedule.take(commit)
     transfer = case.write_at(commit, CONTROL, 0x01)
     done = commit + 1 + (schedule.phase_zero - commit - 1) % WORDS_PER_FRAME
 
