@@ -16,8 +16,10 @@ trigger classifier's plan, by a reviewer who had the requirements and both plans
 them, before its RTL was written. The rows marked P come from the review of the classifier's path
 compare, described in the Path compare document, and the rows marked G from the review of the tree
 store's group gates, described in the Tree store group gates document. Each was made on its page
-and the specification by a reviewer who had no part in the change, before the change was built. A
-row whose covering test does not pass yet is also listed under known issues in the README.
+and the specification by a reviewer who had no part in the change, before the change was built. The
+rows marked E are faults found in both laid-out blocks after their layouts, each fixed with a test
+that fails on the design before the fix. A row whose covering test does not pass yet, or whose
+case is not fixed, is also listed under known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -347,3 +349,38 @@ row whose covering test does not pass yet is also listed under known issues in t
      - No RTL change. The table gives the write case (one count, repaired within 32 cycles) and
        the repair case (two counts) apart.
      - Unit test ``unit-tree_store``, test ``group_closed_repair``
+   * - E1
+     - A lane that is one word early is disabled and takes no part at the marker that enters RUN,
+       so it gets deskew 0. The off rule looked only at enabled lanes, so its deskew was never
+       corrected, and when it was enabled again its first frame was zeroed, flagged and counted as
+       a lane error. A disabled lane relocking one word late, or every lane relocking one word early
+       with none enabled, kept its old deskew the same way.
+     - major
+     - The off rule takes the lane's lock alone, enabled or not. The deskew assigned at the RUN
+       entry and at a re-phase still counts enabled lanes only.
+     - Top-level cases ``disabled_lane_deskew`` (large) and ``disabled_lane_relock``, unit test
+       ``unit-sequencer``, test ``test_disabled_deskew`` (large)
+   * - E2
+     - An SCL low pulse of 47.9 ns while SCL is high, starting 1 ns before a clock edge, spans four
+       edges and passed the four-sample filter. The target counted an extra SCL clock and did not
+       acknowledge its own address, and an SDA pulse of the same width made a false START or STOP.
+       Fast mode and Fast-mode Plus inputs must suppress spikes up to 50 ns.
+     - major
+     - The filter takes a new level after five equal samples, so every pulse of up to four cycles
+       (62.5 ns) is suppressed. The pin-to-filter delay becomes seven cycles.
+     - Unit test ``unit-i2c``, run ``spikes`` (large)
+   * - E3
+     - The framer's link outputs were constrained for the link serializer only (settled by about
+       11.3 ns), while the classifier takes the same nets with a 5.0 ns input delay. A framer
+       layout could pass and the classifier then capture late words as errors.
+     - major
+     - One budget for the link nets in the SDC: the framer settles them by 4.3 ns, leaving 0.7 ns
+       of wire to the tap, holds them until 0.3 ns and drives a load for both receivers.
+     - ``make pnr`` (framer layout, link ports at both corners) and ``make synth``
+   * - E4
+     - A frame sent while the latest lane is lost and every remaining good lane is at deskew 1
+       leaves 41 cycles after the last word of the lanes that remain, until the re-phase.
+     - minor
+     - None. The specification states the 41 cycles, the model measures them, and the README lists
+       the missed latency target under known issues.
+     - Top-level case ``latest_lane_drops`` (large), latency line of the model's summary
