@@ -383,4 +383,5 @@ case is not fixed, is also listed under known issues in the README.
      - minor
      - None. The specification states the 41 cycles, the model measures them, and the README lists
        the missed latency target under known issues.
-     - Top-level case ``latest_lane_drops`` (large), latency line of the model's summary
+     - Top-level cases ``frame_order_resync`` and ``swap_rephase_resync`` (large), one such frame
+       each, reported in the latency lines of the model's summary

@@ -1410,7 +1410,8 @@ def main(arguments=None):
         for cycle, name, want, seen in mismatches[:10]:
             print(f"  cycle {cycle}: {name} expected {want:#x} got {seen:#x}")
     if late:
-        print(f"bae_model: latency target missed on {len(late)} frames at {LATENCY + 1} cycles "
+        frames = "frame" if len(late) == 1 else "frames"
+        print(f"bae_model: latency target missed on {len(late)} {frames} at {LATENCY + 1} cycles "
               f"while the latest lane is lost, first with phase 0 at cycle {late[0][1]}")
     wrong = [(latency, start) for latency, start, lost in measured
              if latency != (LATENCY + 1 if lost else LATENCY)]

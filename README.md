@@ -160,7 +160,7 @@ an 8-core machine with other work at a load of 3 to 35.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case in both builds, except the frames sent while the latest lane is lost and every remaining good lane is at deskew 1, which leave after 41 cycles until the re-phase (missed, known issues) | `make test` |
+| latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case in both builds, except the frames sent while the latest lane is lost and every remaining good lane is at deskew 1, which leave after 41 cycles until the re-phase: one frame each in the large runs of `frame_order_resync` and `swap_rephase_resync` (missed, known issues) | `make test` |
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every case, both builds, no known failure | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
