@@ -1,9 +1,7 @@
 #!/usr/bin/env bash
-# Prove one mutant row equivalent to the unchanged RTL with Yosys's equiv passes
+# Prove one mutant row equivalent to the unchanged RTL, with Yosys's equiv passes or a miter from reset
 # usage: dv/mutants/prove_equivalent.sh ID
-# prints: ID proved|unproved|not-logic|gone|ambiguous|timeout|error
-# The unit is read in the small build, flattened, and its mutated copy must
-# match it on every output and register for every input sequence.
+# prints: ID proved equiv|proved miter|unproved|not-logic|gone|ambiguous|timeout|error
 set -u
 id=$1
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
@@ -93,7 +91,67 @@ status=$?
 # Only the last pass decides, and a proof over no cells proves nothing
 [ $status -eq 124 ] || [ $status -eq 137 ] && finish timeout
 if [ $status -eq 0 ] && grep -Eq '^ +Of those cells [1-9][0-9]* are proven and 0 are unproven' "$work/equivalent.log"; then
-  finish proved
+  finish "proved equiv"
 fi
-grep -q "unproven \$equiv cells in 'equiv_status -assert'" "$work/equivalent.log" && finish unproved
+grep -q "unproven \$equiv cells in 'equiv_status -assert'" "$work/equivalent.log" || finish error
+
+# equiv_make pairs registers by name, so a mutant that only re-encodes a
+# register, such as a count run down instead of up, is left unproven. Such a
+# row gets a second proof: both copies run side by side from reset on the same
+# inputs, and abc pdr must show that every output agrees forever.
+# shellcheck disable=SC2086
+TMPDIR=/tmp yosys -q -p "read_slang -D BAE_SMALL -I rtl $sources rtl/$unit.sv --top $unit" \
+  -p "tee -q -o $work/ports.txt portlist $unit" >/dev/null 2>&1 || finish error
+
+# Registers without reset start from free values of their own in each copy,
+# so a unit whose outputs depend on one is never proved this way. Outputs are
+# compared from step 1, because a synchronous reset only takes effect there.
+awk -v unit="$unit" '
+  $1 == "input" { ports = ports sep "  input " $2 " " $3; sep = ",\n"
+                  gold = gold ", ." $3 "(" $3 ")"; gate = gate ", ." $3 "(" $3 ")"
+                  if ($3 == "rst_ni") reset = 1 }
+  $1 == "output" { wires = wires "  wire " $2 " gold_" $3 ", gate_" $3 ";\n"
+                   gold = gold ", ." $3 "(gold_" $3 ")"; gate = gate ", ." $3 "(gate_" $3 ")"
+                   checks = checks "    if (!$initstate) assert (gold_" $3 " == gate_" $3 ");\n" }
+  $1 == "inout" { exit 1 }
+  END {
+    printf "module bae_mutant_miter (\n%s\n);\n%s", ports, wires
+    print "  " unit " gold (" substr(gold, 3) ");"
+    print "  " unit "_mutant gate (" substr(gate, 3) ");"
+    print "  always @* begin"
+    if (reset) print "    if ($initstate) assume (!rst_ni);"
+    printf "%s  end\nendmodule\n", checks
+  }' "$work/ports.txt" >"$work/miter.v" || finish error
+
+# shellcheck disable=SC2086
+cat >"$work/miter.sby" <<SBY
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D BAE_SMALL -I $root/rtl $(printf "$root/%s " $sources rtl/$unit.sv) $(realpath "$work/${unit}_mutant.sv") --top $unit --top ${unit}_mutant
+read_verilog -formal miter.v
+hierarchy -top bae_mutant_miter
+proc
+flatten
+opt_clean
+formalff -declockgate
+opt_clean
+select -assert-none t:\$dlatch
+async2sync
+prep -top bae_mutant_miter
+
+[files]
+$(realpath "$work/miter.v")
+SBY
+
+TMPDIR=/tmp timeout -k 30 "$limit" sby -f "$work/miter.sby" >"$work/miter.log" 2>&1
+case $? in
+  0) finish "proved miter" ;;
+  124 | 137) finish timeout ;;
+esac
+grep -Eq 'DONE \((FAIL|UNKNOWN)' "$work/miter.log" && finish unproved
 finish error

@@ -69,7 +69,7 @@ for line in equivalent_file.read_text().split('\n') if equivalent_file.exists() 
         complain(f'equivalence without a reason: {line}')
     listed[identifier] = reason
 proof_failures = {
-    'unproved': 'the equiv passes left unproven cells',
+    'unproved': 'the equiv passes left unproven cells and the miter from reset failed or was undecided',
     'not-logic': 'its line reaches none of the logic that the proof reads (an assertion, a disabled ifdef '
                  'or a function that only assertions call)',
     'gone': 'its line is gone',
@@ -80,7 +80,7 @@ proof_failures = {
 proved = set()
 for path in arguments.equivalent:
     fields = read_result(path)
-    if fields is None or len(fields) != 2 or fields[1] not in ('proved', *proof_failures):
+    if fields is None or len(fields) not in (2, 3) or fields[1] not in ('proved', *proof_failures):
         complain(f'no usable equivalence result ({path})')
         continue
     if fields[1] == 'proved':
