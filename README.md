@@ -34,9 +34,11 @@ exactly 5 cycles after the frame's last word (see Trigger classifier below).
 Release 1.0 of the autoencoder set the `VERSION` register to 0x10, and this revision still reads
 0x10. Since that release the MAC array, input capture and the output framer were changed to save
 power, and the trigger classifier was added. The small autoencoder meets its power target. The
-large autoencoder still misses its own, while both classifier builds now meet theirs at the placement start, the small one by 0.001 mW. Every unit of the small autoencoder and the
-classifier at 4 trees have passed layout, some of them on RTL that has changed since. Each miss is
-listed under known issues with its best figure.
+large autoencoder still misses its own, while both classifier builds now meet theirs at the placement start, the small one by 0.001 mW. Every unit of the small autoencoder but the
+weight store passes layout, the sequencer, the I2C target and the framer on this revision's RTL,
+and so does the classifier at 4 trees on this revision's RTL. The weight store is routed with no
+DRC violation and misses setup by 0.04 ns. Each miss is listed under known issues with its best
+figure.
 
 ## Builds
 
@@ -67,7 +69,7 @@ listed under known issues with its best figure.
   the framer loads its output register once per frame (`doc/power.rst`).
 - Fixed latency of 40 cycles, also after RESYNC, re-phase and fast RESET.
 - I2C target (standard mode to Fast-mode Plus) with a 16-bit register address, counters, sticky
-  flags and weight readback. The register map is in `sw/bae_regs.h`.
+  flags and weight readback. Its input filters suppress every pulse of up to 62.5 ns. The register map is in `sw/bae_regs.h`.
 - Fast-command decoder for RESET, RESYNC and FRAME_ZERO with comma-free codes.
 
 The interface is specified in `doc/interface.rst`, `doc/protection.rst` lists every protected
@@ -153,8 +155,10 @@ RTL" means the revision before this revision's power changes: the MAC array's ro
 weight copy clocked on change, the previous raw word gated by byte, the stores' shared bank module,
 and the classifier's control groups, path compare and tree store group gates. "Before the
 issue-cycle sums" means the RTL of this revision's parent line before the conv and dense sums moved
-into the issue cycle (`doc/power.rst`, section Sums in the issue cycle). The runs outside CI shared
-an 8-core machine with other work at a load of 3 to 35.
+into the issue cycle (`doc/power.rst`, section Sums in the issue cycle). "The previous revision"
+means the RTL before this revision's changes to the sequencer's deskew rule and the I2C input
+filter, whose other units are the same. The runs outside CI shared an 8-core machine with other
+work at a load of 3 to 35.
 
 ### Autoencoder
 
@@ -166,13 +170,13 @@ an 8-core machine with other work at a load of 3 to 35.
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | small, this revision: every output known from the first cycle of reset and 48 frames bit-exact. Large: passed on the earlier RTL and not run on this revision's netlist (known issues) | `make netlist-test NETLIST_X_BUILDS="small large"` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.530 mW, met (7.569 mW as synthesized, measured on the revision before the tree store's group gates, whose autoencoder logic is the same). 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: 26.254 mW, missed by 1.254 mW, measured at the placement start only. 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.17 ns. After buffering, setup +6.69 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -109.7 ns on unbuffered high-fanout nets. After buffering, setup +1.96 ns at the slow corner and hold -0.024 ns at the fast corner, before layout with an ideal clock | `make synth` |
-| triplicated copies kept by synthesis | every copy | small: 330 copies (7,176 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,219 flops), 228 of them clocked on change, each with its own gate | `make synth` |
-| layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | seven of eight units pass on the RTL they were laid out on: the framer on this revision's, the MAC array and input capture on the earlier RTL, the rest on release 1.0's (table below). The weight store, on the earlier RTL, is routed with no DRC violation and misses setup by 0.04 ns on its combinational path from `item_write_i` to `upset_o` (known issues). The MAC array, the weight store and input capture changed since | `make pnr` |
-| proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts. In the `.ci/run` of this revision `latency.frames`, `latency.cover` and `store_voter.large_store` ran past their former limit of 300 s at a load average of 24, and passed when run again with the limit of 900 s | `make formal` |
-| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.4% of lines (665 of 697) and 97.6% of branches (245 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
-| mutants killed | 30 drawn, at most 2 waived | 30 rows: 25 killed by their tests, rows 5, 28, 34 and 60 survive and are proved equivalent to the unchanged RTL with Yosys, and row 61 is waived (known issues). Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +1.75 ns. After buffering, setup +2.17 ns at the slow corner, on the path to `link_word_o`, and hold -0.046 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -126.8 ns on unbuffered high-fanout nets. After buffering, setup +1.96 ns at the slow corner and hold -0.046 ns at the fast corner, before layout with an ideal clock | `make synth` |
+| triplicated copies kept by synthesis | every copy | small: 330 copies (7,182 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,225 flops), 228 of them clocked on change, each with its own gate | `make synth` |
+| layout, small build unit by unit | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | seven of eight units pass on the RTL they were laid out on: the sequencer, the I2C target and the framer on this revision's, the MAC array and input capture on the earlier RTL, the reset synchronizers and the fast-command decoder on release 1.0's (table below). The weight store, on the earlier RTL, is routed with no DRC violation and misses setup by 0.04 ns on its combinational path from `item_write_i` to `upset_o` (known issues). The MAC array, the weight store and input capture changed since | `make pnr` |
+| proofs: voters, sequencer recovery within 16 cycles, fixed latency | pass | 38 runs pass: 31 proof and cover tasks (every proof unbounded, by induction or PDR) and 7 simulation counterparts, in the `.ci/run` of this revision | `make formal` |
+| coverage of lines and branches of the RTL, cover points of the test plan | 90% lines, 90% branches, every point hit | 95.4% of lines (666 of 698) and 97.6% of branches (245 of 251) over the unit and top-level runs of both builds. All 117 cover points are hit and none is excluded | `make coverage` |
+| mutants killed | 30 drawn, at most 2 waived | 30 rows: 24 killed by their tests, rows 5, 28, 34 and 60 survive and are proved equivalent to the unchanged RTL by Yosys's equivalence passes, row 3 survives and is proved equivalent by a miter from reset (SymbiYosys, PDR), and row 61 is waived (known issues). Rows 7 and 8 left when their lines moved into the store access module, and rows 62 and 63 were drawn to replace them | `make mutants` |
 
 ### Trigger classifier
 
@@ -186,15 +190,15 @@ an 8-core machine with other work at a load of 3 to 35.
 | start from X, netlist | every control output known after reset | both builds on this revision: `decision_o` and `sda_oe_o` known in every cycle from the first reset cycle, 1,655 decisions bit-exact in the small build and 1,663 in the large one | `make netlist-test` (case `random_mix`) |
 | integration | both blocks bit-exact across an autoencoder swap | 2,856 decisions, the first bank-1 frame scored with the bank-1 trees | `make test-classifier` (case `autoencoder_swap`) |
 | power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 0.999 mW (1.088 mW as synthesized), met by 0.001 mW. Large: 1.876 mW (2.197 mW as synthesized), met. 1.839 mW and 3.175 mW on the earlier RTL | `make power-classifier-small`, `make power-classifier-large` |
-| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.68 ns. After buffering, setup +7.21 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
-| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -39.1 ns on unbuffered high-fanout nets. After buffering, setup +6.44 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
+| timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.48 ns. After buffering, setup +7.21 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
+| timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -87.9 ns on unbuffered high-fanout nets. After buffering, setup +6.44 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
 | size | | small 157,351 cells (79,250 of them synthesis buffers), 15,608 flops, 234 triplicated copies and 6 group gates kept, 87,886 cells at the placement start. Large 327,336 cells (179,405 of them synthesis buffers), 30,016 flops, 234 copies and 6 group gates kept, 166,377 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
-| layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | on the earlier RTL: 29,938 cells, routed with no DRC violation, setup +2.22 ns and hold +0.54 ns at the slow corner, setup +7.86 ns and hold +0.17 ns at the fast corner, pass. Not laid out on this revision's RTL (known issues) | `make pnr` |
+| layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 28,585 cells, routed with no DRC violation, setup +2.10 ns and hold +0.60 ns at the slow corner, setup +7.68 ns and hold +0.16 ns at the fast corner, pass | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16, the state groups clocked on change taken as plain copies), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | 96.9% of lines (463 of 478) and 94.0% of branches (126 of 134). All 38 cover points are hit | `make coverage` |
-| mutants killed | 20 drawn, at most 2 waived in the table | 19 rows: 16 killed, rows 56 and 66 proved equivalent, row 43 waived (known issues). Rows 48, 49, 50, 52 and 55 left with their lines when the evaluator took the path compare, and rows 64 to 67 were drawn to replace them, all the lines the draw found. Rows 64 to 67 and the proof of row 66 ran on their own, the others in the `.ci/run` of this revision | `make mutants` |
+| mutants killed | 20 drawn, at most 2 waived in the table | 19 rows: 16 killed, rows 56 and 66 proved equivalent, row 43 waived (known issues). Rows 48, 49, 50, 52 and 55 left with their lines when the evaluator took the path compare, and rows 64 to 67 were drawn to replace them, all the lines the draw found | `make mutants` |
 
-Every classifier figure above is of this revision apart from the layout. The cases
+Every classifier figure above is of this revision. The cases
 `held_features`, `every_path`, `threshold_saturated` (both builds) and `index_past_levels` (small)
 came with the path compare, and the unit test `unit-tree_evaluator` checks the leaf of every tree
 on all four of its paths.
@@ -203,44 +207,36 @@ on all four of its paths.
 
 `make ci` runs the proofs first with the job slots to themselves, then lint, elaboration, the
 mutants and the tests side by side in one make of 8 jobs, and coverage once the tests are done. The
-test step holds 168 runs of the autoencoder's list (146 top-level runs of its cases in their builds
-and 22 unit test runs of both blocks) and 59 classifier runs, the formal step 83 runs, and the
-mutant step 45 rows and the proofs of its equivalent rows.
+test step holds 172 runs of the autoencoder's list (149 top-level runs of its cases in their builds
+and 23 unit test runs of both blocks) and 59 classifier runs, the formal step 83 runs, and the
+mutant step 49 rows and the proofs of its equivalent rows.
 
-`.ci/run` ran on this revision's RTL and tests, before the longer proof limits and the classifier's
-mutant rows 64 to 67, in 4,789 s on 8 cores, at a load average of 15 to 26 from a large synthesis,
-power and netlist runs and three layouts. Every step passed but formal (1,066 s), where
-`latency.frames`, `latency.cover` and `store_voter.large_store` ran past their limit of 300 s. All
-three passed when run again with the limit of 900 s, and rows 64 to 67 were run on their own. The
-test step took 3,717 s and the mutants 3,285 s. On an otherwise idle machine the run was not timed,
-and a run on 2 cores (`taskset`) was started and stopped, because it could not have finished in the
-time left. Summed from the CPU time of each step, measured under load, about 25 minutes on 8 cores
-and about an hour on 2 cores are expected, against the aim of about half an hour on 8 cores. The
-earlier RTL's run took 2,239 s beside two large power runs.
+`.ci/run` ran on this revision in a fresh clone with an empty `HOME`, in 1,481 s on 8 cores, at a
+load average of 11 to 16 from a large synthesis, power and netlist runs and a layout. The proofs
+took 182 s, then lint 95 s, elaboration 40 s, the mutants 975 s and the tests 1,295 s side by side,
+and coverage 4 s. It was not timed on an idle machine or on 2 cores. Summed from the CPU time of
+each step, measured under load on the previous revision, about an hour on 2 cores is expected.
 
 ### Synthesis by unit
 
 Cells, flops and area in um² of the autoencoder from `make synth`, which keeps the units as
-separate modules so ABC maps one unit at a time. The small build is of this revision. The large
-build was synthesized from the revision before the tree store's group gates, whose changes to the
-shared bank module and the weight segment leave the autoencoder's logic as it was: the small
-build's flops, copies and gates are the same on both revisions.
+separate modules so ABC maps one unit at a time. Both builds are of this revision.
 
 | unit | small cells | small flops | small area | large cells | large flops | large area |
 |---|---|---|---|---|---|---|
 | input capture | 1,848 | 466 | 38,645 | 5,359 | 1,360 | 113,926 |
-| sequencer | 621 | 111 | 10,055 | 714 | 129 | 11,661 |
-| weight store | 38,441 | 6,267 | 621,486 | 502,743 | 58,827 | 6,949,327 |
+| sequencer | 611 | 111 | 9,935 | 711 | 129 | 11,695 |
+| weight store | 38,441 | 6,267 | 621,486 | 499,301 | 58,827 | 6,934,057 |
 | conv layer | 9,311 | 243 | 105,795 | 80,512 | 1,283 | 1,013,179 |
 | dense layer | 16,737 | 631 | 199,305 | 212,095 | 2,057 | 1,914,194 |
-| framer | 1,657 | 449 | 35,069 | 2,492 | 705 | 54,773 |
-| I2C target | 3,339 | 427 | 50,538 | 4,793 | 625 | 73,109 |
+| framer | 1,657 | 449 | 35,069 | 2,410 | 705 | 53,709 |
+| I2C target | 3,285 | 433 | 50,448 | 4,714 | 631 | 72,866 |
 | fast-command decoder | 474 | 75 | 7,441 | 474 | 75 | 7,441 |
 | reset synchronizers | 40 | 12 | 802 | 40 | 12 | 802 |
 | top level, outside the units | 5 | 0 | 67 | 7 | 0 | 85 |
-| total | 72,473 | 8,681 | | 809,229 | 65,073 | |
+| total | 72,409 | 8,687 | | 805,623 | 65,079 | |
 
-Buffers are 17,437 of the small build's cells and 431,201 of the large build's. "After buffering"
+Buffers are 17,412 of the small build's cells and 429,463 of the large build's. "After buffering"
 is the netlist timed again after OpenROAD's `repair_design -pre_placement` has buffered the
 high-fanout nets, with wires from the library's wire-load model, an ideal clock and no hold
 repair, as the flow does before it times a placed design. Recovery and removal on the resets are
@@ -253,8 +249,9 @@ The small autoencoder's netlist has over 40,000 cells, so `make pnr` lays it out
 each unit with the block's SDC. A unit port between two units has 30% of the period as the budget
 of the neighbouring unit. The exceptions are the resets, which come from the synchronizer's voter
 and take its own clock-to-output, the weight store's readback, which takes the I2C target's own
-delays, and the classifier's link tap, which takes the framer's own output delay. Each is
-explained in `syn/constraint.sdc`. The classifier is laid out whole with the small build's
+delays, and the link nets, on which the framer must settle its outputs by 4.3 ns and hold them
+until 0.3 ns with a load of 0.05 pF, so that the classifier's tap gets its 5.0 ns and 0.3 ns
+with 0.7 ns of wire. Each is explained in `syn/constraint.sdc`. The classifier is laid out whole with the small build's
 features and schedule and 4 trees (`PNR_CLASSIFIER_TREES`). Figures in ns. The last column names
 the RTL each layout ran on. "Earlier" means the RTL before this revision's power changes: before
 the MAC array's row form and the late weight copy clocked on change, before the previous raw word
@@ -266,18 +263,22 @@ marked release 1.0 have not changed since that release.
 |---|---|---|---|---|---|---|---|---|
 | reset synchronizers | 22 | yes, 0 | +9.88 | +0.21 | +10.24 | +0.19 | pass | release 1.0 |
 | fast-command decoder | 459 | yes, 0 | +8.00 | +0.41 | +9.55 | +0.18 | pass | release 1.0 |
-| sequencer | 584 | yes, 0 | +3.80 | +0.28 | +5.10 | +0.18 | pass | release 1.0 |
-| framer | 2,472 | yes, 0 | +5.06 | +0.28 | +8.46 | +0.14 | pass | this revision |
-| I2C target | 3,030 | yes, 0 | +4.75 | +0.34 | +5.47 | +0.18 | pass | release 1.0 |
+| sequencer | 571 | yes, 0 | +3.24 | +0.25 | +4.86 | +0.19 | pass | this revision |
+| framer | 2,471 | yes, 0 | +0.69 | +0.28 | +2.83 | +0.19 | pass | this revision |
+| I2C target | 3,059 | yes, 0 | +4.61 | +0.27 | +5.41 | +0.20 | pass | this revision |
 | input capture | 2,500 | yes, 0 | +4.77 | +0.35 | +5.46 | +0.21 | pass | earlier |
 | MAC array | 25,074 | yes, 0 | +2.07 | +0.32 | +7.26 | +0.13 | pass | earlier |
 | weight store | 33,674 | yes, 0 | -0.04 | +0.59 | +3.53 | +0.18 | miss | earlier |
-| classifier, 4 trees | 29,938 | yes, 0 | +2.22 | +0.54 | +7.86 | +0.17 | pass | earlier |
+| classifier, 4 trees | 28,585 | yes, 0 | +2.10 | +0.60 | +7.68 | +0.16 | pass | this revision |
 
-The MAC array, the weight store and the classifier ran through the flow's final report, after
-detailed routing and the antenna repair, whose reroutes left no routing violation and no
-antenna violation. The MAC array took 3.4 hours, the classifier 3.5 and the weight store 3.7, beside other runs.
-None of the three has been laid out on this revision's RTL (known issues). The MAC array,
+Every layout in the table ran through the flow's final report, after detailed routing and the
+antenna repair, and left no routing violation and no antenna violation. The MAC array took 3.4
+hours and the weight store 3.7 on the earlier RTL, and the classifier 66 minutes on this
+revision, each beside other runs. Neither the MAC array nor the weight store has been laid out on
+this revision's RTL (known issues). The framer's worst paths are its link ports. At the slow
+corner `link_word_o[8]` settles 3.61 ns after the clock edge, against 4.3 ns, and at the fast
+corner `link_word_o[5]` holds until 0.69 ns, against 0.3 ns. The path runs from a word counter
+copy through the word select to the port. The MAC array,
 the weight store and the classifier are placed at 25% utilization and 35% placement density and
 reserve 40% of every routing layer in global routing (`syn/config.mk`), the other units at 40%
 utilization and the platform's density. The reset synchronizers and the fast-command decoder sit
@@ -297,17 +298,16 @@ the power ring's via stacks.
 | The weight store's layout misses setup by 0.04 ns at the slow corner. | It is routed with no DRC violation on the earlier RTL (`make pnr`), and its worst path runs combinationally from the port `item_write_i` through the write's segment decode and the mismatch flags to the port `upset_o`, between two port budgets of 30% of the period each, with two hold delay cells on it. Five runs in all, the best at -0.04 ns. Registering `upset_o` in the store moves the cycle in which `UPSETS` counts a flip, which the specification fixes, so it is a change of the specification and was not made. |
 | The MAC array, the weight store and input capture are not laid out on this revision's RTL. | Their layouts pass on the earlier RTL (table Layout by unit) with `make pnr`'s settings. The row form and the late weight copy in the MAC array, the shared bank module of the stores and the gated previous raw word in input capture came after, and a layout of the MAC array or the weight store takes about 3.5 hours on this machine. |
 | The classifier is laid out whole at 4 trees, not unit by unit. | Its specification asks for layout by unit past 40,000 cells. The tree store alone holds 73,334 of the small build's 93,936 cells at the placement start, so `make pnr` lays out the whole classifier with fewer trees (`PNR_CLASSIFIER_TREES`), and no layout covers it at its shipped size. |
-| The classifier is not laid out on this revision's RTL. | Its layout at 4 trees passes on the earlier RTL (table Layout by unit), with hold +0.17 ns at `decision_o` at the fast corner after hold repair. A layout of this revision's classifier was started and stopped in clock-tree synthesis, because it could not have finished inside the time of the run. |
 | The small classifier meets its power target of 1 mW by 0.001 mW. | It draws 0.999 mW at the placement start and 1.088 mW as synthesized (`make power-classifier-small`). The placement start leaves out the clock tree, so a layout will very likely take it over 1 mW. The rest goes mostly into the evaluator's data power (0.326 mW), the link receiver, whose count and CRC flops and nine clock gates take the clock in every cycle of back-to-back traffic (0.235 mW), and the tree store (0.121 mW). |
-| Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout at 4 trees, on the earlier RTL, repairs it to +0.17 ns. |
-| Fast-corner hold slack is -0.024 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the fast-corner hold slack is +0.14 ns. |
+| Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout at 4 trees repairs it to +0.16 ns. |
+| Fast-corner hold slack is -0.046 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, which must hold until 0.3 ns for the classifier's tap, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the link ports hold with +0.39 ns at the fast corner. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +1.96 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
 | The large autoencoder's netlist upset and start-from-X runs were not repeated on this revision. | Both passed on the earlier RTL's netlist. The large netlist of this revision was synthesized and its power measured, but its upset replay and X start, each hours of Icarus time, did not fit in the time of the run. The small build's and both classifier builds' netlist runs pass on this revision. |
 | The split of the MAC array's power by part relies on net names of the top. | `dv/power/mac_split.py` finds the operands, weights and activations by the nets `bank`, `operand` and `u_mac_array.conv_activation`. If they were renamed, multipliers and trees would be counted as weight multiplexers without showing up as unattributed. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
 | `make synth` takes over an hour for the large autoencoder and `make power` about an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 80 minutes at a load of 15 to 25, and 2 hours 23 minutes on the earlier RTL at a load near 30. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 426,000 to 826,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
-| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both passed on the earlier RTL, run one by one with `BAE_COVERAGE=0`, and were not run on this revision. |
+| `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both pass on this revision, run with `BAE_COVERAGE=0`. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask`, `bank_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
 | A stuck-closed clock gate of one weight copy is not part of a proof. | The store proof cuts the copies to cover every segment. The case is checked by the unit test `stuck_gate`. |
 | Mutant row 32 plants its fault in code that exists only with assertions on. | It checks that an assertion fires, not that a test sees wrong data. `dv/mutants/draw.sh` now skips such blocks, every line of an assertion macro and the functions that only assertions call, and the row was kept as drawn. |
@@ -318,5 +318,5 @@ the power ring's via stacks.
 | Some counter rules are checked only in unit tests or at one cycle. | The autoencoder's 16-bit lane-error and fast-command error counters saturate in the I2C unit test only, because at the top level they advance at most once per frame. Loss counting against a `LANE_ENABLE` write is checked in the cycle of the loss, not the cycle before. Bytes 2 and 3 of the classifier's `TRIGGERS` and byte 3 of its `FRAMES` are never non-zero in CI. |
 | The classifier's integration case runs only on the small build, loads most trees by backdoor and gives the classifier an I2C master of its own. | The autoencoder's testbench master sees only the autoencoder's pull-down. The bias and threshold go over I2C, and `i2c_bank_load` writes and reads back a whole bank over the bus. |
 | The netlist replays cannot steer their own I2C traffic. | The large autoencoder's and both classifier netlist runs replay the ports of a passing RTL run, SDA included, so a netlist that answered the bus differently shows up as an `sda_oe_o` mismatch rather than as a different transfer. |
-| `.ci/run` was not timed on an idle machine or on 2 cores. | On this revision it took 4,789 s on 8 cores at a load average of 15 to 26, and the proofs that ran past their limits there were given 900 s. The expected 25 minutes on 8 cores and an hour on 2 are sums of CPU time, not timed runs (section CI). The test and mutant steps set its length: within the tests the builds of the large testbenches and the small build's standard-mode bank load, within the mutants the classifier's register-map and tree-store rows. |
+| `.ci/run` was not timed on an idle machine or on 2 cores. | On this revision it took 1,481 s on 8 cores at a load average of 11 to 16. The expected hour on 2 cores is a sum of CPU time, not a timed run (section CI). The test and mutant steps set its length: within the tests the builds of the large testbenches and the small build's standard-mode bank load, within the mutants the classifier's register-map and tree-store rows. |
 | With `BAE_ASSERTIONS_ON`, Verilator `-Wall` reports SYNCASYNCNET on the reset nets. | The `disable iff` of the assertion macro reads the asynchronous reset. Lint runs without assertions. |
