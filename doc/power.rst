@@ -11,6 +11,13 @@ array picks multiples of its held activations with the digits of its offset weig
 registers that hold for long stretches clock each copy only when its next value differs from what
 it holds.
 
+The figures below that are called "this revision" were measured before the sequencer's deskew
+rule and the I2C input filter were last changed. Those changes leave the MAC array, the weight
+store, input capture and the classifier's data path as they were, and moved the totals by about
+0.01 mW. The figures of the RTL as it stands are in the README, table Measured results: 7.539 mW
+small and 26.265 mW large, 0.999 mW and 1.876 mW for the two classifier builds, each at the
+placement start (``make power``).
+
 Zero skip in the MAC array
 ==========================
 

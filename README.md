@@ -169,7 +169,7 @@ work at a load of 3 to 35.
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
 | upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | small, this revision: every output known from the first cycle of reset and 48 frames bit-exact. Large: passed on the earlier RTL and not run on this revision's netlist (known issues) | `make netlist-test NETLIST_X_BUILDS="small large"` |
-| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.530 mW, met (7.569 mW as synthesized, measured on the revision before the tree store's group gates, whose autoencoder logic is the same). 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: 26.254 mW, missed by 1.254 mW, measured at the placement start only. 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
+| power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.539 mW, met (7.573 mW as synthesized). 7.530 mW on the previous revision, 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: 26.265 mW, missed by 1.265 mW, measured at the placement start only, 1,100 frames bit-exact. 26.254 mW on the previous revision, 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +1.75 ns. After buffering, setup +2.17 ns at the slow corner, on the path to `link_word_o`, and hold -0.046 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -126.8 ns on unbuffered high-fanout nets. After buffering, setup +1.96 ns at the slow corner and hold -0.046 ns at the fast corner, before layout with an ideal clock | `make synth` |
 | triplicated copies kept by synthesis | every copy | small: 330 copies (7,182 flops), 213 of them clocked on change, each with its own gate. Large: 390 copies (60,225 flops), 228 of them clocked on change, each with its own gate | `make synth` |
@@ -192,7 +192,7 @@ work at a load of 3 to 35.
 | power, typical corner, the autoencoder's 1,000 shower-like frames | under 1 mW small, 2 mW large | on the netlist that placement starts from, ideal clock, no clock tree, 1,099 decisions bit-exact. Small: 0.999 mW (1.088 mW as synthesized), met by 0.001 mW. Large: 1.876 mW (2.197 mW as synthesized), met. 1.839 mW and 3.175 mW on the earlier RTL | `make power-classifier-small`, `make power-classifier-large` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +7.48 ns. After buffering, setup +7.21 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-small` |
 | timing, large build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup -87.9 ns on unbuffered high-fanout nets. After buffering, setup +6.44 ns at the slow corner and hold -0.062 ns at the fast corner, before layout with an ideal clock | `make synth-classifier-large` |
-| size | | small 157,351 cells (79,250 of them synthesis buffers), 15,608 flops, 234 triplicated copies and 6 group gates kept, 87,886 cells at the placement start. Large 327,336 cells (179,405 of them synthesis buffers), 30,016 flops, 234 copies and 6 group gates kept, 166,377 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
+| size | | small 157,414 cells (79,264 of them synthesis buffers), 15,614 flops, 234 triplicated copies and 6 group gates kept, 87,971 cells at the placement start. Large 327,416 cells (179,418 of them synthesis buffers), 30,022 flops, 234 copies and 6 group gates kept, 166,480 cells at the placement start | `make synth-classifier-small`, `make synth-classifier-large`, `make power-classifier-small`, `make power-classifier-large` |
 | layout, at 4 trees | every net routed, no DRC violation, no negative setup or hold slack at slow and fast corners | 28,585 cells, routed with no DRC violation, setup +2.10 ns and hold +0.60 ns at the slow corner, setup +7.68 ns and hold +0.16 ns at the fast corner, pass | `make pnr` |
 | proofs | pass | 45 runs pass: tree-store voters at byte width for every segment kind (induction), recovery of the receiver and sequencer from any state (k-induction, depth 16, the state groups clocked on change taken as plain copies), fixed latency (PDR, unbounded), each with its simulation counterpart | `make formal` |
 | coverage | 90% lines, 90% branches, every point hit | 96.9% of lines (463 of 478) and 94.0% of branches (126 of 134). All 38 cover points are hit | `make coverage` |
@@ -289,7 +289,7 @@ the power ring's via stacks.
 
 | issue | reason |
 |---|---|
-| The large autoencoder misses its power target of 25 mW. It draws 26.254 mW at the placement start, against 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0. | One attempt at a new data path after the two earlier attempts. Each row of the large MAC array now sums the base-4 digits of its offset weights over multiples of its held activation, the late weight copy is clocked only when a weight differs, and input capture gates the previous raw word by byte (`doc/power.rst`, sections Row form of the MAC array and Large build with the row form). They saved 3.672 mW, 3.297 mW of it in the MAC array (25.594 to 22.297 mW) and 0.390 mW in input capture, against an estimate of about 3 mW. The MAC array still draws 16.625 mW of data power and 5.647 mW of clock power, and no other change of the data path that keeps the schedule and the control distribution was estimated to save the rest. A bank select per layer in the store, which halves the weight multiplexers, and the removal of the held row-sum stage change the control distribution and the schedule, so each needs a review before it is built, and neither was tried. |
+| The large autoencoder misses its power target of 25 mW. It draws 26.265 mW at the placement start (`make power-large`), against 26.254 mW on the previous revision, 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0. | One attempt at a new data path after the two earlier attempts. Each row of the large MAC array now sums the base-4 digits of its offset weights over multiples of its held activation, the late weight copy is clocked only when a weight differs, and input capture gates the previous raw word by byte (`doc/power.rst`, sections Row form of the MAC array and Large build with the row form). They saved 3.672 mW, 3.297 mW of it in the MAC array (25.594 to 22.297 mW) and 0.390 mW in input capture, against an estimate of about 3 mW. On this revision the MAC array draws 16.624 mW of data power and 5.647 mW of clock power, and no other change of the data path that keeps the schedule and the control distribution was estimated to save the rest. A bank select per layer in the store, which halves the weight multiplexers, and the removal of the held row-sum stage change the control distribution and the schedule, so each needs a review before it is built, and neither was tried. |
 | The latency target of exactly 40 cycles is missed while the latest lane is lost. A frame sent after the latest lane is disabled or loses lock, while every remaining good lane sits at deskew 1, leaves 41 cycles after the last word of the lanes that remain, until the sequencer re-phases at the second marker that misses phase 0 (interface specification, Latency). `make test` reports these frames in the model's summary line of each case that has them. | The sequencer keeps the lost lane's phase 0 until the re-phase, which needs two misses so that one bad marker cannot move the frame timing. Meeting 40 cycles on these frames would change the schedule, which needs a review before it is built, and was not tried. |
 | The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
 | The late weight copy clocked on change costs power in the small build. | In the small build the MAC array went from 5.090 to 5.157 mW with it (`make power-small`), because its 72 flops saved less than the compare and the changed copy multiplexer cost. In the large build, with 864 flops, it was estimated to save about 0.38 mW, but it was measured only together with the row form. |
