@@ -295,6 +295,7 @@ the power ring's via stacks.
 | The large autoencoder misses its power target of 25 mW. It draws 26.265 mW at the placement start (`make power-large`), against 26.254 mW on the previous revision, 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0. | One attempt at a new data path after the two earlier attempts. Each row of the large MAC array now sums the base-4 digits of its offset weights over multiples of its held activation, the late weight copy is clocked only when a weight differs, and input capture gates the previous raw word by byte (`doc/power.rst`, sections Row form of the MAC array and Large build with the row form). They saved 3.672 mW, 3.297 mW of it in the MAC array (25.594 to 22.297 mW) and 0.390 mW in input capture, against an estimate of about 3 mW. On this revision the MAC array draws 16.624 mW of data power and 5.647 mW of clock power, and no other change of the data path that keeps the schedule and the control distribution was estimated to save the rest. A bank select per layer in the store, which halves the weight multiplexers, and the removal of the held row-sum stage change the control distribution and the schedule, so each needs a review before it is built, and neither was tried. |
 | The latency target of exactly 40 cycles is missed while the latest lane is lost. A frame sent after the latest lane is disabled or loses lock, while every remaining good lane sits at deskew 1, leaves 41 cycles after the last word of the lanes that remain, until the sequencer re-phases at the second marker that misses phase 0 (interface specification, Latency). `make test` reports these frames in the model's summary line of each case that has them. | The sequencer keeps the lost lane's phase 0 until the re-phase, which needs two misses so that one bad marker cannot move the frame timing. Meeting 40 cycles on these frames would change the schedule, which needs a review before it is built, and was not tried. |
 | `make -j netlist-test` can start the copy list of a flattened netlist before the netlist is flattened. | In `dv/netlist/netlist.mk` the rule for `bae_upset_targets.svh` names `flat.v` through a `%` filter, which make replaces with the stem, so the prerequisite drops out. A serial make works because of the order of the prerequisites, and a second parallel run passes once `flat.v` exists. It was found in this revision's netlist runs and left as it is. |
+| The autoencoder model's self-test (`dv/model/test_model.py`) is run by no make target. | Its 23 tests pass on this revision, run by hand with Python's unittest. The classifier's model self-test runs in `make test-classifier`. The top-level cases check the model against the RTL in every run, but a model change that only the self-test would catch goes unseen in CI. |
 | The power figures count no glitches. | The activity comes from netlist runs without delays. The issue-cycle sums let the multipliers' glitches run on through the adder trees, so their data power in silicon will be higher than measured. Only a run with timing annotated from layout can say by how much. |
 | The late weight copy clocked on change costs power in the small build. | In the small build the MAC array went from 5.090 to 5.157 mW with it (`make power-small`), because its 72 flops saved less than the compare and the changed copy multiplexer cost. In the large build, with 864 flops, it was estimated to save about 0.38 mW, but it was measured only together with the row form. |
 | The large build's power was measured only at the placement start on this revision. | The netlist as synthesized, which `make power-large` also measures, was left out to finish inside the time of the run (`POWER_NETLISTS=place`). |
