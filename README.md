@@ -169,7 +169,7 @@ work at a load of 3 to 35.
 | latency, last input word to first output word | exactly 40 cycles at full rate | 40 on every frame of every top-level case in both builds, except the frames sent while the latest lane is lost and every remaining good lane is at deskew 1, which leave after 41 cycles until the re-phase: one frame each in the large runs of `frame_order_resync` and `swap_rephase_resync` (missed, known issues) | `make test` |
 | accuracy | bit-exact to the model on every frame | every output bit of every cycle matches the NumPy model in every case, both builds, no known failure | `make test` |
 | upset tolerance, RTL | no corrupted frame, every flip corrected within 64 cycles | one flip every 200 cycles into every kind of protected group, stage controls included: no frame differs from the model, both builds | `make test` (case `upset_injection`) |
-| upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, on the earlier RTL (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles. Not run on this revision's large netlist (known issues) | `make netlist-test NETLIST_BUILDS="small large"` |
+| upset tolerance, netlist | as for the RTL, on the synthesized copies | small, this revision: 330 copies found, as many as the RTL has, 250 flips (195 register, 55 weight) into every kind of protected group over 2,543 frames, every frame bit-exact, worst correction 31 cycles. Large, this revision (Icarus replay of the RTL run, `dv/README.rst`): 390 copies found, 199 flips (172 register, 27 weight) into every kind of protected group, 1,143 frames bit-exact, worst correction 32 cycles | `make netlist-test NETLIST_BUILDS="small large"` |
 | start from X, netlist | every control output known after reset | both builds, this revision: every output known from the first cycle of reset and 48 frames bit-exact | `make netlist-test NETLIST_X_BUILDS="small large"` |
 | power, typical corner, 1,000 shower-like frames | under 8 mW small, 25 mW large | on the netlist that placement starts from, ideal clock, no clock tree. Small: 7.539 mW, met (7.573 mW as synthesized). 7.530 mW on the previous revision, 7.62 mW on the earlier RTL and 9.19 mW on release 1.0. Large: 26.265 mW, missed by 1.265 mW, measured at the placement start only, 1,100 frames bit-exact. 26.254 mW on the previous revision, 29.926 mW on the earlier RTL, 34.22 mW before the issue-cycle sums and 41.56 mW on release 1.0 | `make power` |
 | timing, small build | 64 MHz, no negative setup slack (slow) or hold slack (fast) | as synthesized, setup +1.75 ns. After buffering, setup +2.17 ns at the slow corner, on the path to `link_word_o`, and hold -0.046 ns at the fast corner, before layout with an ideal clock | `make synth` |
@@ -307,10 +307,9 @@ the power ring's via stacks.
 | Fast-corner hold slack is -0.062 ns in both classifier builds after buffering, before layout. | The path is a flop of the score unit through one AND gate to `decision_o`, whose minimum output delay of -0.1 ns gives the receiving flop its hold time. It is timed against an ideal clock with no hold repair. The classifier's layout at 4 trees repairs it to +0.16 ns. |
 | Fast-corner hold slack is -0.046 ns in both autoencoder builds after buffering, before layout. | The path is a framer flop straight to the output port `link_word_o`, which must hold until 0.3 ns for the classifier's tap, timed against an ideal clock with no hold repair. In the framer's layout, after clock-tree synthesis and hold repair, the link ports hold with +0.39 ns at the fast corner. |
 | The large build's dense issue stage is short of slack when the MAC array is timed alone. | Synthesized as a unit with 30% of the period at its input ports, the issue stage missed by 1.13 ns after buffering. At the block top, where the weights come straight from the store's voters, the large build has +1.96 ns (`make synth`). The large build is not laid out, so there is no figure with wires. |
-| The large autoencoder's netlist upset run was not repeated on this revision. | It passed on the earlier RTL's netlist. The replay takes hours of Icarus time on the large netlist and was started on this revision's netlist too late to be reported. The large start from X, the small build's netlist runs and both classifier builds' netlist runs pass on this revision. |
 | The split of the MAC array's power by part relies on net names of the top. | `dv/power/mac_split.py` finds the operands, weights and activations by the nets `bank`, `operand` and `u_mac_array.conv_activation`. If they were renamed, multipliers and trees would be counted as weight multiplexers without showing up as unattributed. |
 | The large build is not laid out. | It is far past 40,000 cells, so the small build is the one laid out, unit by unit. |
-| `make synth` takes over an hour for the large autoencoder and `make power` about an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 80 minutes at a load of 15 to 25, and 2 hours 23 minutes on the earlier RTL at a load near 30. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 426,000 to 826,000 cells. |
+| `make synth` takes over an hour for the large autoencoder and `make power` up to an hour and a half per netlist for it. | On this revision the large autoencoder's netlist took 58 minutes at a load of 7 to 26, and 2 hours 23 minutes on the earlier RTL at a load near 30. Its power run at the placement start took 37 minutes on an otherwise idle machine. Most of synthesis is ABC mapping the stores. Most of the power run is Icarus simulating 417,000 to 806,000 cells. |
 | A write refused because frames in flight still use the old bank cannot be reached through the autoencoder's ports. | A swap follows its request within 8 cycles and two I2C commits are hundreds of cycles apart. The rule is checked in the sequencer unit test (`bank_in_use`), and that the dense layer reads no bank after the in-use window only in the MAC unit bench, whose bank contents change right after it. |
 | `large/i2c_bank_load_fmplus` and `small/frame_counter_wrap` are not in `make test`. | They take about 30 and 4 minutes. `make test-long` runs them. Both pass on this revision, run with `BAE_COVERAGE=0`. |
 | Some lines and branches of the RTL are never executed by a test and are not excluded. | Functions that run only while parameters are worked out (`group_size`, `group_count`, `segment_mask`, `bank_mask` and the kinds of `item_mask`) and the odd-count step of an adder tree that no build uses. `make coverage` lists them. |
