@@ -35,11 +35,11 @@ exactly 5 cycles after the frame's last word (see Trigger classifier below).
 Release 1.0 of the autoencoder set the `VERSION` register to 0x10, and this revision still reads
 0x10. Since that release the MAC array, input capture and the output framer were changed to save
 power, and the trigger classifier was added. The small autoencoder meets its power target. The
-large autoencoder still misses its own, while both classifier builds now meet theirs at the placement start, the small one by 0.001 mW. Every unit of the small autoencoder but the
-weight store passes layout, the sequencer, the I2C target and the framer on this revision's RTL,
-and so does the classifier at 4 trees on this revision's RTL. The weight store is routed with no
-DRC violation and misses setup by 0.04 ns. Each miss is listed under known issues with its best
-figure.
+large autoencoder still misses its own, while both classifier builds meet theirs at the placement
+start, the small one by 0.001 mW. Every unit of the small autoencoder but the weight store passes
+layout, the sequencer, the I2C target and the framer on this revision's RTL, and so does the
+classifier at 4 trees. The weight store is routed with no DRC violation and misses setup by
+0.04 ns. Each miss is listed under known issues with its best figure.
 
 ## Builds
 
